@@ -1,0 +1,127 @@
+Juvisy-MUD architecture
+=======================
+
+Juvisy-MUD is one clock domain at 400 MHz with one synchronous active-low
+reset. A received vector enters as samples, is rotated by the conjugate
+transpose of its block's ``Q``, searched level by level with ``K`` survivors,
+turned into max-log LLRs and packed onto the output stream. Every vector
+occupies the datapath for exactly one frame of four cycles, whatever its mode,
+so the datapath is a fixed-latency, in-order pipeline that takes one vector
+per frame and can never stall. Channel preprocessing (the MMSE sorted QR) runs
+beside it once per coherence block and writes its results into per-context,
+double-buffered channel state that the pipeline reads by (context, bank).
+
+.. code-block:: text
+
+    samples -> jmd_ingress ==sample SRAM==> jmd_rot -> [jmd_lvl -> jmd_bmrg] x NUM_LEVELS -> jmd_soft -> jmd_egress -> LLRs
+    credits <-'     ^                          ^               ^                                 ^             ^  <- credits
+                    |                          |               |                                 |             |
+    AXI4 <-> jmd_jobq -> jmd_sqrd -> jmd_chst (Q^H, R rows, soft parameters, bank states) -------'             |
+                    |                                                                                          |
+             jmd_sched (group issue, QR grant, egress reservation) --------------------------------------------'
+             jmd_ctx (context states, reset, statistics)      jmd_csr <-> AXI4-Lite, interrupt
+
+Units
+-----
+
+=========== ==============================================================================
+unit        job
+=========== ==============================================================================
+jmd_csr     AXI4-Lite registers, shadow configuration and commit, events and interrupt
+jmd_jobq    descriptor rings, configuration binding, channel buffers, AXI4 read master
+jmd_ingress sample stream, 128 KB sample SRAM in pages, credits, group formation and read-out
+jmd_sqrd    MMSE sorted QR on 16 complex multipliers and a pipelined reciprocal square root
+jmd_chst    per (context, bank) Q^H, R rows, soft parameters and bank states
+jmd_rot     z = Q^H y on 32 complex multipliers per cycle, real-valued split
+jmd_lvl     one tree level: interference cancellation, Schnorr-Euchner children, metrics
+jmd_bmrg    bitonic merge of the parents' child lists down to the K best
+jmd_soft    max-log LLRs, clamp, scaling, de-permutation, Gray mapping
+jmd_sched   group eligibility and issue, shares, QR grants, egress reservation
+jmd_egress  per-context LLR buffers, beat packing, downstream credits, output arbitration
+jmd_ctx     context states, drain and reset of one context, statistics
+=========== ==============================================================================
+
+``jmd_top`` instantiates the units, with the level chain as a generate loop of
+``NUM_LEVELS`` stages (``jmd_level`` pairs one ``jmd_lvl`` with one
+``jmd_bmrg``). RAMs sit behind ``jmd_ram_sp`` and ``jmd_ram_1r1w``, which map
+arrays over 4,096 bits to ASAP7 fakeram7 macros when ``JMD_ASAP7`` is defined.
+
+Block lifecycle
+---------------
+
+Software writes a descriptor into the context's ring and advances the
+producer index. ``jmd_jobq`` reads up to two descriptors ahead, binds the
+configuration in force to each one, and fetches the channel block of the
+oldest one into that context's channel buffer straight away. Because the
+channel arrives long before the QR can start, the QR engine never waits for
+memory. ``jmd_sched`` grants the QR engine to a context with a buffered job
+whose target bank is FREE or DRAINING, in share order. ``jmd_sqrd`` reads the
+buffer, computes the sorted QR and writes ``Q^H``, the real rows of ``R`` and
+the soft parameters into the bank.
+
+Block ``n`` of a context uses bank ``n mod 2``. A bank moves FREE, LOADING,
+READY, DRAINING and back to FREE, or from DRAINING straight to LOADING. The
+scheduler only issues a group from a READY bank whose block sequence number
+matches the group's block, so a short block between two long ones can never
+be detected with its neighbour's channel. When the block's last group has
+issued the bank is DRAINING, and each reader (rotation, every level stage,
+soft output) releases its own store when the block's last vector passes it.
+The next QR's write into a store waits only for that store's release, so the
+QR overlaps the old block's drain.
+
+Samples arrive as two 256-bit beats per vector. ``jmd_ingress`` stores one
+word per vector in pages of 16 words chained per context, closes a group every
+16 vectors and at the block end, and returns credits to the channelizer as
+pages are freed. A group is eligible when its samples are buffered, its bank
+is READY and the egress can take its words, so once issued it can never stall.
+Each issued vector carries a tag (context, bank, epoch, sequence, group and
+block flags, mode) through the pipeline.
+
+Detection pipeline
+------------------
+
+``jmd_rot`` reads the two halves of ``Q^H`` on two cycles of the frame and
+forms ``z`` on 32 complex multipliers. Level stage ``s`` handles real row
+``NUM_LEVELS - 1 - s``, so the last stage always handles row 0 and the stages
+above row ``2 Nt - 1`` pass the vector through. Each stage receives its
+parents over the four cycles of the frame, cancels the interference of the
+levels above with shift-and-add products, finds the nearest PAM point by
+threshold compares and enumerates the children in Schnorr-Euchner order, so
+each parent's list is already sorted. ``jmd_bmrg`` merges the lists with
+bitonic merges into the ``K`` best under the key (metric, parent rank, child
+rank), which makes ties deterministic. ``jmd_soft`` takes the final list and
+finds each bit's counter-hypothesis with a priority encoder.
+
+Contexts and isolation
+----------------------
+
+Each context has its own ring, configuration, sample reserve, egress reserve
+and credits, and a context reset drains and discards only its own work. An
+epoch that increments at reset tags every QR job and every vector, so stale
+work is discarded wherever it is found. A fault (AXI error, bad descriptor,
+ring index error, block length mismatch) stops only its context.
+
+Memories
+--------
+
+=============== ================================ =========================
+memory          size (full build)                macros
+=============== ================================ =========================
+sample SRAM     2048 x 512 bits                  16 one-port 256 x 256
+egress SRAM     1024 x 256 bits                  4 one-port 256 x 256
+Q^H store       64 x 2048 bits                   8 one-port 64 x 256
+channel buffers 16 x 33 x 128 bits               wrapper mapping
+=============== ================================ =========================
+
+Budgets
+-------
+
+=============================== =============================================
+quantity                        budget
+=============================== =============================================
+pipeline throughput             one vector per 4-cycle frame, every stage
+QR, 16 x 8 with write-back      384 cycles or fewer
+group issue to last LLR, K 16   400 cycles or fewer
+level stage                     18 cycles from first parent in to first survivor out
+logic per cycle                 one 16 x 16 multiply or one 32-bit add
+=============================== =============================================

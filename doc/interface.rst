@@ -1,0 +1,541 @@
+Juvisy-MUD interface specification
+==================================
+
+Juvisy-MUD detects up to ``NT_MAX`` co-channel QAM streams received on up to
+``NR_MAX`` feeds. Samples arrive on an AXI4-Stream, channel matrices and
+descriptors are read from memory through an AXI4 read master, and max-log LLRs
+leave on a second AXI4-Stream. Sixteen contexts share one instance. Each
+context has its own descriptor ring, configuration, buffer space and credits,
+and nothing one context does can stall another.
+
+This document is everything that is visible at the ports and registers. It is
+written so that the reference model and the tests can be built from it
+without reading the RTL. Internal interfaces are in ``units.rst``.
+
+Build parameters
+----------------
+
+The block is one fixed build. The reduced build (``+define+JMD_REDUCED``) is
+the same RTL with smaller parameters and is used for layout.
+
+============== ========== =============
+parameter      full build reduced build
+============== ========== =============
+NUM_CTX        16         4
+NR_MAX         16         8
+NT_MAX         8          4
+K_MAX          16         8
+NUM_LEVELS     16         8
+sample words   2048       512
+egress words   1024       1024
+============== ========== =============
+
+The capabilities register reports these values.
+
+Clock and reset
+---------------
+
+There is one clock (``i_clk``, 400 MHz) and one synchronous active-low reset
+(``i_rst_n``). While ``i_rst_n`` is low every port refuses transfers:
+``o_smp_tready``, ``o_m_arvalid``, ``o_m_rready``, ``o_s_awready``,
+``o_s_wready``, ``o_s_arready``, ``o_s_bvalid``, ``o_s_rvalid``,
+``o_llr_tvalid``, ``o_scr_valid``, ``o_lab_valid``, ``o_irq`` and
+``o_active`` are low. The ready outputs rise in the first cycle in which
+``i_rst_n`` is high, so a transfer offered in that cycle is accepted.
+``o_active`` is a register that rises one cycle later.
+
+A global reset returns every register to its reset value, every context to
+DISABLED, and forgets all sample and LLR credits. The neighbours must follow
+``o_active``:
+
+* The channelizer treats ``o_active`` low as a clear of every context's sample
+  credits.
+* Each LLR sink treats ``o_active`` low as an abort of its open block and as a
+  return of all credits it had granted, and grants its credits afresh once
+  ``o_active`` is high again.
+* Read data for reads issued before a global reset would be taken as data for
+  new reads with the same ID. Software therefore sets ``CTRL.QUIESCE`` and
+  waits for ``STATUS.QUIESCED`` before it asserts the global reset, unless the
+  memory interconnect is reset at the same time.
+
+The context reset (``CTX_CMD.RESET``) is described under `Contexts`_.
+
+Sample stream
+-------------
+
+=============== ===== === ===================================================
+port            width dir meaning
+=============== ===== === ===================================================
+i_smp_tvalid    1     in  beat valid
+o_smp_tready    1     out high in every cycle outside the global reset
+i_smp_tdata     256   in  eight feeds, 32 bits each
+i_smp_tdest     CTX_W in  context
+i_smp_tuser     2     in  bit 0 first vector of a block, bit 1 first beat of a vector
+i_smp_tlast     1     in  last beat of a block
+=============== ===== === ===================================================
+
+A received vector is two consecutive beats in every build. The first beat
+(``TUSER[1]`` high) carries feeds 0 to 7 and the second (``TUSER[1]`` low)
+feeds 8 to 15. Feed ``f`` of a beat occupies bits ``32(f mod 8)+31`` down to
+``32(f mod 8)``, with I in the low 16 bits and Q in the high 16 bits, both
+signed with the least significant bit worth 2^-11. Feeds at or above the
+context's ``Nr`` are ignored, and so is the whole second beat when NR_MAX is 8.
+``TUSER[0]`` is sampled on the first beat and ``TLAST`` on the second.
+
+Protocol rules, applied per beat in arrival order:
+
+* A beat with ``TUSER[1]`` low that does not follow a first beat is dropped
+  and counted as a protocol error.
+* A second beat whose ``TDEST`` differs from the first beat's, or a new first
+  beat while a second beat is expected, drops the partial vector and counts a
+  protocol error. A new first beat then starts a new vector.
+* A vector whose ``TUSER[0]`` disagrees with the block state (set inside an
+  open block, or clear on the first vector after a block end or after enable)
+  counts a protocol error. The vector is kept, and block boundaries follow
+  ``TLAST`` alone.
+
+A vector is stored if its context is RUNNING or DRAINING and holds at least
+one sample credit. The credit is consumed when the first beat is accepted.
+Otherwise both beats are dropped and one drop is counted (``STAT_DROP``).
+
+Sample credits
+~~~~~~~~~~~~~~
+
+One credit is one vector. Credits are returned on a sideband.
+
+=============== ======== === ==============================================
+port            width    dir meaning
+=============== ======== === ==============================================
+o_scr_valid     1        out one credit message this cycle
+o_scr_ctx       CTX_W    out context
+o_scr_count     8        out credits granted (1 to 255), 0 when clearing
+o_scr_clear     1        out with ``o_scr_valid``: the context's credits are cleared
+=============== ======== === ==============================================
+
+When a context is enabled it is granted its reserve of 64 vectors (4 pages).
+A context whose unspent credit falls below 16 is granted one shared page
+(16 credits) when it holds fewer shared pages than its ceiling
+(``SMP_CEIL``) and a shared page is free. Pages freed after read-out refill
+the context's reserve first and are credited back. The sum of a context's
+unspent credits and buffered vectors never exceeds the space it holds, so a
+channelizer that sends only with credit never loses a vector. The exact cycle
+of a credit message is free. At a context reset or at the end of a drain the
+block sends a clear for that context, and no further credit for it until it
+is enabled again.
+
+AXI4 read master
+----------------
+
+=============== ====== === ============================================
+port            width  dir meaning
+=============== ====== === ============================================
+o_m_arvalid     1      out
+i_m_arready     1      in
+o_m_araddr      40     out byte address
+o_m_arid        3      out tracker index
+o_m_arlen       8      out beats minus one
+o_m_arsize      3      out always 4 (16 bytes)
+o_m_arburst     2      out always INCR
+i_m_rvalid      1      in
+o_m_rready      1      out high outside reset
+i_m_rdata       128    in
+i_m_rid         3      in
+i_m_rresp       2      in  OKAY, EXOKAY, SLVERR or DECERR
+i_m_rlast       1      in
+=============== ====== === ============================================
+
+The master only reads and has no write channels. It keeps eight trackers and
+uses the tracker index as ``ARID``, so at most eight reads are outstanding and
+each ID is used by one read at a time. Responses may return in any order and
+read data may interleave across IDs. A burst never crosses a 4 KB boundary and
+is split there. At most ``AXI_LIMIT`` reads (default 2) are outstanding for
+one context. Every address is a multiple of 16.
+
+An SLVERR or DECERR on any beat of a read faults the read's context
+(``FAULT.AXI_ERR``). The rest of that burst is accepted and discarded, no
+other context is affected, and the faulted context issues no further reads.
+
+Descriptor ring
+~~~~~~~~~~~~~~~
+
+Each context has a ring of ``2^RING_SIZE`` descriptors of 16 bytes at
+``RING_BASE`` (a multiple of 16). Indices are 16-bit counters that wrap, and
+descriptor ``n`` is at ``RING_BASE + 16 (n mod 2^RING_SIZE)``. Software writes
+descriptors and then the new producer index to ``RING_PROD``. The block reads
+descriptors in order, up to two ahead of the block being processed, and
+advances ``RING_CONS`` as each descriptor has been read, so its slot may be
+reused.
+
+========= ==============================================================
+bits      field
+========= ==============================================================
+39:0      channel block byte address, a multiple of 16
+63:40     must be 0
+79:64     block length in vectors, 1 to 65535
+127:80    must be 0
+========= ==============================================================
+
+A descriptor with length 0, an unaligned address or a nonzero reserved field
+faults the context (``FAULT.DESC_ERR``). A producer index more than
+``2^RING_SIZE`` ahead of ``RING_CONS`` faults it with ``FAULT.RING_ERR``.
+
+Channel block
+~~~~~~~~~~~~~
+
+The channel block holds the noise variance and ``H`` for one coherence block,
+sized by the context's mode bound to that descriptor. Its length is
+``16 + 4 Nr Nt`` bytes rounded up to a multiple of 16.
+
+=============== ================================================================
+byte offset     content
+=============== ================================================================
+0               noise variance, 32-bit unsigned, LSB 2^-22
+4 to 15         ignored
+16 + 4(j Nr+i)  ``H[i][j]`` (feed ``i``, stream ``j``): I in bits 15:0, Q in 31:16
+=============== ================================================================
+
+``H`` is given for symbols of unit average energy in the same units as the
+samples (LSB 2^-11), so ``y = H x + n`` with ``E|x|^2 = 1``. Bytes are little
+endian.
+
+The stream's block length must equal the descriptor's. A mismatch faults the
+context (``FAULT.LEN_ERR``) before any vector beyond the descriptor's length
+is issued, or when the stream's block ends short.
+
+LLR stream
+----------
+
+=============== ====== === =====================================================
+port            width  dir meaning
+=============== ====== === =====================================================
+o_llr_tvalid    1      out
+i_llr_tready    1      in
+o_llr_tdata     128    out sixteen 8-bit LLRs, LLR ``n`` of the beat in bits 8n+7:8n
+o_llr_tkeep     16     out all ones except on a block's partial last beat
+o_llr_tlast     1      out last beat of a block
+o_llr_tid       CTX_W  out context
+=============== ====== === =====================================================
+
+Each context's LLRs leave in vector order. A vector contributes
+``Nt x 2 x b`` LLRs (``b`` = 1, 2 or 3 bits per real dimension for QPSK, 16QAM
+and 64QAM), stream 0 to ``Nt-1`` in user order. Within a stream come the bits
+of the in-phase dimension, most significant first, then those of the
+quadrature dimension. A block's LLRs are packed into beats without gaps. The
+last beat of a block carries ``TLAST`` and, where it is partial, ``TKEEP``
+covers the low bytes that hold LLRs. Bytes outside ``TKEEP`` are zero.
+
+Beats of different contexts may interleave, but the beats of one context stay
+in order. An LLR is signed, from -127 to 127 (-128 never appears). A positive
+LLR means the bit is more likely 0.
+
+LLR credits and abort
+~~~~~~~~~~~~~~~~~~~~~
+
+=============== ====== === ===============================================
+port            width  dir meaning
+=============== ====== === ===============================================
+i_lcr_valid     1      in  credit message
+i_lcr_ctx       CTX_W  in  context
+i_lcr_count     8      in  beats granted
+o_lab_valid     1      out abort of the context's open block
+o_lab_ctx       CTX_W  out context
+=============== ====== === ===============================================
+
+One credit is one beat. A context sends a beat only with a credit. The count
+per context is 16 bits, and a sink must not grant more than 65535 beats
+ahead. A context reset keeps the credit count. When a context reset or a drain
+completes, after the context's last beat has been accepted, the block sends
+one abort for that context. The sink discards any block it has opened for the
+context, since that block will never end, and returns credits for the
+discarded beats as it normally would.
+
+AXI4-Lite registers
+-------------------
+
+=============== ====== === =====================
+port            width  dir
+=============== ====== === =====================
+i_s_awvalid     1      in
+o_s_awready     1      out
+i_s_awaddr      12     in
+i_s_wvalid      1      in
+o_s_wready      1      out
+i_s_wdata       32     in
+i_s_wstrb       4      in
+o_s_bvalid      1      out
+i_s_bready      1      in
+o_s_bresp       2      out
+i_s_arvalid     1      in
+o_s_arready     1      out
+i_s_araddr      12     in
+o_s_rvalid      1      out
+i_s_rready      1      in
+o_s_rdata       32     out
+o_s_rresp       2      out
+o_irq           1      out
+o_active        1      out
+=============== ====== === =====================
+
+The slave takes one write and one read at a time. A write needs both its
+address and data, in either order. Responses are always OKAY. Reads of
+unmapped addresses return 0, and writes to them or to read-only fields are
+ignored. Byte strobes are honoured only as a whole: a write with ``WSTRB``
+other than ``4'hF`` is ignored. A read and a write accepted in the same cycle
+are both done, and the read returns the value before the write.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+======= ============ ==== ========================================================
+offset  name         type fields
+======= ============ ==== ========================================================
+0x000   ID           RO   0x4A4D4401
+0x004   CAPS         RO   [4:0] NUM_CTX, [12:8] NR_MAX, [19:16] NT_MAX, [28:24] K_MAX
+0x008   CTRL         RW   [0] QUIESCE: no new AXI reads are issued
+0x00C   STATUS       RO   [0] QUIESCED: QUIESCE set and no read outstanding
+0x010   IRQ_STATUS   RO   bit c: context c has an enabled event set
+0x014   POOLS        RO   [7:0] sample pages, [23:16] egress pages
+======= ============ ==== ========================================================
+
+``o_irq`` is high while any bit of ``IRQ_STATUS`` is set.
+
+Context registers
+~~~~~~~~~~~~~~~~~
+
+Context ``c`` has its registers at ``0x100 + 0x80 c``. Fields marked "while
+disabled" are written only when the context is DISABLED; otherwise the write is
+ignored.
+
+======= ============ ==== =============================================================
+offset  name         type fields
+======= ============ ==== =============================================================
+0x00    CFG          RW   shadow: [4:0] NR, [11:8] NT, [13:12] MOD, [17:16] K, [31:24] LLR_SCALE
+0x04    CFG_CLAMP    RW   shadow: [6:0] CLAMP
+0x08    CFG_COMMIT   WO   write 1 to bit 0 to commit the shadow
+0x0C    CFG_STATUS   RO   [0] PENDING, [31:16] PENDING_IDX
+0x10    CFG_ACTIVE   RO   the configuration in force, CFG layout
+0x14    CFG_ACT_CLMP RO   clamp in force
+0x18    WEIGHT       RW   [4:0] weight 1 to 16 (default 1)
+0x1C    RATE         RW   [7:0] committed share, [23:16] ceiling share, in 1/256 of slots
+0x20    SMP_CEIL     RW   while disabled: [7:0] shared sample pages (default: half the shared pool)
+0x24    EGR_RSV      RW   while disabled: [7:0] reserve pages (default 3), [23:16] shared ceiling pages (default half the shared pool)
+0x28    RING_BASE_LO RW   while disabled: [31:4] of the ring base
+0x2C    RING_BASE_HI RW   while disabled: [7:0] bits 39:32 of the ring base
+0x30    RING_SIZE    RW   while disabled: [3:0] log2 of the entry count, 1 to 12 (default 4)
+0x34    RING_PROD    RW   [15:0] producer index (doorbell)
+0x38    RING_CONS    RO   [15:0] consumer index
+0x3C    AXI_LIMIT    RW   [3:0] outstanding reads, 1 to 8 (default 2)
+0x40    CTX_CMD      WO   [0] ENABLE, [1] DRAIN, [2] RESET
+0x44    CTX_STATE    RO   [2:0] state, [11:8] epoch
+0x48    FAULT        RO   [0] AXI_ERR, [1] DESC_ERR, [2] RING_ERR, [3] LEN_ERR
+0x4C    EVENT        W1C  [0] FAULT, [1] RESET_DONE, [2] DRAIN_DONE, [3] CFG_ERR, [4] CFG_BUSY
+0x50    EVENT_EN     RW   enables of the EVENT bits
+0x54    STAT_VEC     RO   vectors detected
+0x58    STAT_BLK     RO   blocks whose last LLR beat has left
+0x5C    STAT_DROP    RO   vectors dropped for lack of credit
+0x60    STAT_PROTO   RO   sample protocol errors
+0x64    STAT_QR      RO   QR jobs completed
+0x68    STAT_CLR     WO   write 1 to bit 0 to clear the context's statistics
+======= ============ ==== =============================================================
+
+Reset values: CFG and CFG_ACTIVE are NR 4, NT 2, QPSK, K 4, LLR_SCALE 16;
+CLAMP is 127; everything not listed with a default is 0.
+
+The mode fields are ``NR`` 4 to NR_MAX, ``NT`` 2 to min(NT_MAX, NR), ``MOD``
+0 (QPSK), 1 (16QAM) or 2 (64QAM), ``K`` 0, 1 or 2 for 4, 8 or 16 (at most
+K_MAX), and ``LLR_SCALE``, an unsigned factor with four fractional bits
+applied to LLRs in natural-log units. ``CLAMP`` is the LLR magnitude given to
+a bit that has no counter-hypothesis.
+
+Configuration commit
+~~~~~~~~~~~~~~~~~~~~
+
+Writing ``CFG_COMMIT`` checks the shadow. It is rejected, with ``EVENT.CFG_ERR``
+set and nothing changed, when a mode field is out of range or the context's
+egress reserve is smaller than the minimum for the new mode (see `Egress
+space`_). A valid commit becomes pending with ``PENDING_IDX`` equal to the
+current ``RING_PROD``, and applies to descriptor ``PENDING_IDX`` and all later
+ones. When the block reads that descriptor, the pending configuration comes
+into force (``CFG_ACTIVE``) and ``PENDING`` clears. A second valid commit while
+one is pending replaces it if ``RING_PROD`` still equals ``PENDING_IDX`` (no
+descriptor has been posted since), and is otherwise rejected with
+``EVENT.CFG_BUSY`` set. Software that posts a descriptor after a commit waits
+for ``PENDING`` to clear before it commits again. A commit while the context is
+DISABLED with no descriptor outstanding takes effect at once.
+
+Contexts
+~~~~~~~~
+
+======= ======================================================================
+state   meaning
+======= ======================================================================
+0       DISABLED: nothing runs, configuration registers may be written
+1       RUNNING: descriptors are read and blocks processed
+2       DRAINING: blocks whose QR has started finish, nothing new starts
+3       RESETTING: work in flight completes and is discarded
+4       FAULTED: stopped after an error until software resets the context
+======= ======================================================================
+
+``ENABLE`` moves DISABLED to RUNNING and grants the sample reserve. ``DRAIN``
+moves RUNNING to DRAINING. The drain completes when every block whose QR was
+started has left the LLR stream. ``RESET`` moves any state to RESETTING and
+increments the epoch, so work in flight is discarded. A reset completes when
+nothing of the context remains in the AXI trackers, the QR engine or the
+pipeline. At the completion of a drain or a reset the block frees the
+context's sample and egress space, sends a sample-credit clear and an LLR
+abort, sets ``RING_PROD`` and ``RING_CONS`` to 0, clears FAULT and any pending
+configuration, and returns the context to DISABLED with ``EVENT.DRAIN_DONE`` or
+``EVENT.RESET_DONE``. Configuration in force, shares, reserves and statistics
+are kept. A command that does not apply to the current state is ignored.
+
+A fault moves RUNNING or DRAINING to FAULTED, sets the cause in ``FAULT`` and
+sets ``EVENT.FAULT``. Only that context stops.
+
+Shares
+~~~~~~
+
+The scheduler gives each vector slot (one vector, four cycles) to a context
+with a buffered group whose channel is ready and whose egress space can be
+reserved. Contexts below their committed share are served first. The rest is
+shared by weighted deficit round robin in proportion to ``WEIGHT``. A context
+above its ceiling share is not served. The QR engine is shared by the same
+rules in its own account, charged with the QR cycles each job takes.
+
+Egress space
+~~~~~~~~~~~~
+
+The egress memory holds 1024 words of 256 bits in 64 pages of 16 words.
+Each context holds ``EGR_RSV`` reserve pages, and may take shared pages up to
+its ceiling. The sum of all contexts' reserves must not exceed 64 pages; an
+``EGR_RSV`` write that would exceed it is ignored. A group takes
+``ceil(L Nt 2 b / 32)`` words (``L`` vectors) and starts on a fresh word. The
+minimum reserve for a mode is ``ceil(G / 16) + 1`` pages, where ``G`` is the
+words of a 16-vector group in that mode, so that a group can be placed at any
+alignment.
+
+Interrupt
+~~~~~~~~~
+
+``o_irq`` is the OR over contexts of ``EVENT & EVENT_EN``.
+
+Concurrent requests
+~~~~~~~~~~~~~~~~~~~
+
+======================================================== ======================================
+case                                                     outcome
+======================================================== ======================================
+W1C write to EVENT in the cycle hardware sets a bit      the bit stays set
+STAT_CLR in the cycle a counter increments               the counter reads 0
+CFG_COMMIT in the cycle the pending descriptor is read   the commit is checked against the state
+                                                         after the read (it may become pending)
+RING_PROD write while descriptors are being read         reads use the old index until the write
+CTX_CMD RESET while the context's QR job runs            the job finishes and is discarded
+CTX_CMD RESET in the cycle a fault is raised             the reset wins, FAULT is cleared at completion
+Two contexts' credit messages                            ``i_lcr`` takes one per cycle
+A fault on a context already FAULTED                     cause bits accumulate, one event
+======================================================== ======================================
+
+Arithmetic
+----------
+
+This section defines every result bit-exactly. ``RND(x, s)`` is
+``(x + 2^(s-1)) >> s`` with an arithmetic shift for ``s > 0``, and ``x`` for
+``s = 0``. ``SAT(x, w)`` clamps a signed value to ``-(2^(w-1)-1)`` ...
+``2^(w-1)-1`` (symmetric). ``SATU(x, w)`` clamps to ``0 ... 2^w-1``. A
+complex product is formed exactly per component and rounded after.
+
+Reciprocal square root
+~~~~~~~~~~~~~~~~~~~~~~
+
+``RSQ(x)`` takes an integer ``1 <= x < 2^40`` and returns ``(sh, f, y1)``:
+
+1. ``sh`` is the largest even number such that ``x << sh < 2^40``.
+2. ``f = (x << sh) >> 24`` (16 bits, at least 2^14).
+3. ``y0 = T[(f >> 8) - 64]`` with
+   ``T[i] = round(2^18 / sqrt(i + 64.5))`` for ``i`` = 0 to 191 (round half up).
+4. ``t = (y0 y0) >> 14``, ``u = (f t) >> 16``, ``v = 3 * 2^14 - u``,
+   ``y1 = min((y0 v) >> 15, 65535)``.
+
+Then ``1/sqrt(x)`` is about ``y1 * 2^(sh/2 - 34)``.
+
+MMSE sorted QR
+~~~~~~~~~~~~~~
+
+Inputs are ``H[i][j]`` (16-bit components), the noise variance ``nv`` and the
+mode. ``(shv, fv, yv) = RSQ(max(nv, 1))``.
+
+1. ``sigma = SATU(RND(nv yv, 34 - shv/2), 17)``.
+2. The working matrix ``A`` has ``Nr + Nt`` rows and ``Nt`` columns of complex
+   18-bit entries: rows ``0 .. Nr-1`` are ``H``, and row ``Nr + j`` is
+   ``sigma`` in column ``j`` and 0 elsewhere. The order ``p[j] = j``.
+3. For ``k = 0 .. Nt-1``:
+
+   a. For each column ``j >= k``, ``n_j`` is the sum over all rows of
+      ``Re(A)^2 + Im(A)^2``, exactly.
+   b. ``m`` is the smallest ``j >= k`` with the smallest ``n_j``. Columns
+      ``k`` and ``m`` of ``A`` are swapped, with ``p[k]`` and ``p[m]`` and
+      with ``R[0..k-1][k]`` and ``R[0..k-1][m]``.
+   c. If ``n_k < 64`` the column is deficient: ``R[k][k] = 0``, ``q_k = 0``
+      and ``R[k][j] = 0`` for ``j > k``, and ``A`` is left as it is.
+      Otherwise ``(sh, f, y1) = RSQ(n_k)``,
+      ``R[k][k] = SAT(RND(f y1, 10 + sh/2), 20)`` and, for every row,
+      ``q_ik = SAT(RND(A_ik y1, 20 - sh/2), 16)`` per component.
+   d. For each ``j > k`` (non-deficient ``k``):
+      ``R[k][j] = SAT(RND(sum_i conj(q_ik) A_ij, 14), 20)``, then for every
+      row ``A_ij = SAT(A_ij - RND(q_ik R[k][j], 14), 18)``.
+
+4. ``Q^H[k][i] = conj(q_ik)`` for feed rows ``i < Nr``.
+5. With ``amp`` = 46341, 20724 or 10112 for QPSK, 16QAM, 64QAM,
+   ``R'[k][l] = SAT(RND(R[k][l] amp, 16), 18)`` per component.
+
+The search runs on ``2 Nt`` real levels. Sorted stream ``k`` gives real level
+``2k`` (in-phase) and ``2k+1`` (quadrature). The real matrix ``U`` is upper
+triangular: for ``l >= k``, row ``2k`` has ``Re R'[k][l]`` in column ``2l``
+and ``-Im R'[k][l]`` in column ``2l+1``, and row ``2k+1`` has
+``Im R'[k][l]`` in column ``2l`` and ``Re R'[k][l]`` in column ``2l+1``. Both
+diagonal entries of stream ``k`` are ``r_k = R'[k][k]``, which is not negative.
+
+Rotation
+~~~~~~~~
+
+``z_k = SAT(RND(sum_{i<Nr} Q^H[k][i] y_i, 14), 20)`` per component, for
+``k < Nt``. Real level ``2k`` takes ``Re z_k`` and ``2k+1`` takes ``Im z_k``.
+
+K-best search
+~~~~~~~~~~~~~
+
+Symbols are odd integers ``s`` with ``|s| <= P-1`` for ``P`` = 2, 4 or 8 PAM
+levels. ``K`` is the context's list size. A survivor has a metric, a valid
+flag and symbols for the levels above. The list starts with one valid survivor
+of metric 0. For real level ``r`` from ``2Nt-1`` down to 0, each valid parent
+``p`` (its rank in the list) makes children:
+
+1. ``b = SAT(z_r - sum_{j>r} U[r][j] s_j, 18)`` from the exact sum.
+2. With ``r_d = U[r][r]``, the first child is ``c0 = 2n - (P-1)``, where ``n``
+   counts the thresholds ``2 m r_d`` (``m`` from ``-(P/2-1)`` to ``P/2-1``)
+   with ``b >= 2 m r_d``.
+3. Children follow Schnorr-Euchner order: after ``c0`` they alternate
+   between the two sides of ``c0``, starting upwards when ``b >= c0 r_d`` and
+   downwards otherwise (``c0+2, c0-2, c0+4, ...`` or ``c0-2, c0+2, ...``),
+   skipping points outside the constellation. Each parent makes
+   ``min(K, P)`` children. The child rank is its position in this order.
+4. A child's metric is ``SATU(metric_p + SATU(RND((b - s r_d)^2, 6), 22), 22)``.
+
+The new list holds the ``K`` smallest children under the key (metric, parent
+rank, child rank), in that order. Fewer than ``K`` valid children leave the
+rest of the list invalid.
+
+Soft output
+~~~~~~~~~~~
+
+Survivor 0 is the decision. For a bit of a stream's symbol, the counter-
+hypothesis is the first valid survivor in list order whose bit differs from
+the decision's. The bits of a real level come from the PAM index
+``i = (s + P - 1) / 2`` in Gray code ``i xor (i >> 1)``, most significant bit
+first. Sorted stream ``k`` is user ``p[k]``.
+
+The scale is ``scale_m = ((yv yv) >> 14) LLR_SCALE`` and
+``scale_s = 52 - shv``. For a bit with a counter-hypothesis of metric ``d_c``,
+the magnitude is ``min(RND((d_c - d_0) scale_m, scale_s), 127)``. Without one
+it is ``CLAMP``. The LLR is the magnitude when the decision's bit is 0 and its
+negative when the bit is 1.

@@ -1,0 +1,26 @@
+// Simulation model of the ASAP7 fakeram7_64x28 macro (not for synthesis)
+module fakeram7_64x28 (
+    input logic clk,
+    input logic ce_in,
+    input logic we_in,
+    input logic [5:0] addr_in,
+    input logic [27:0] wd_in,
+    output logic [27:0] rd_out
+);
+
+  logic [27:0] mem_r[64];
+
+  // The library gives no output state after a write or an idle cycle, so we
+  // drive X there to catch any wrapper that relies on it.
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) begin
+      mem_r[addr_in] <= wd_in;
+    end
+    if (ce_in && !we_in) begin
+      rd_out <= mem_r[addr_in];
+    end else begin
+      rd_out <= 'x;
+    end
+  end
+
+endmodule
