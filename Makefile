@@ -26,12 +26,12 @@ UNIT_TESTS := common common-macro
 # C++ harness hook: a fragment dv/harness/*.mk adds names to HARNESS_TESTS and a test-<name> rule for each
 HARNESS_TESTS :=
 include $(wildcard dv/harness/*.mk)
-TESTS := $(UNIT_TESTS) $(HARNESS_TESTS)
+TESTS := model $(UNIT_TESTS) $(HARNESS_TESTS)
 
 require = command -v $(1) > /dev/null || { echo "error: $(1) not found on PATH" >&2; exit 1; }
 require_file = test -f $(1) || { echo "error: $(1) missing" >&2; exit 1; }
 
-.PHONY: all lint elab test clean FORCE
+.PHONY: all lint elab test accuracy clean FORCE
 
 all: lint test elab
 
@@ -80,6 +80,23 @@ endef
 
 test-%: FORCE
 	$(call unit_test,$*,$*,)
+
+# Reference models: self tests, NumPy cross-check of the sorted QR, accuracy
+MODEL_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -Werror
+MODEL_HEADERS := $(wildcard dv/model/*.h)
+
+$(BUILD)/model/%: dv/model/%.cpp dv/model/jmd_model.cpp dv/model/jmd_double.cpp $(MODEL_HEADERS)
+	@$(call require,g++)
+	mkdir -p $(@D)
+	g++ $(MODEL_CXXFLAGS) -pthread -o $@ $(filter %.cpp,$^)
+
+test-model: $(BUILD)/model/test_model $(BUILD)/model/jmd_modeltool FORCE
+	@$(call require,python3)
+	$(BUILD)/model/test_model
+	python3 dv/model/qr_check.py --tool $(BUILD)/model/jmd_modeltool
+
+accuracy: $(BUILD)/model/accuracy FORCE
+	$(BUILD)/model/accuracy
 
 # Same testbench with the RAM wrappers mapped onto the macro models
 test-common-macro: FORCE
