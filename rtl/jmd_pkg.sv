@@ -34,7 +34,6 @@ package jmd_pkg;
 
   // Arithmetic formats (see doc/interface.rst, "Arithmetic")
   localparam int SAMPLE_W = 16;  // y and H components, LSB 2^-11
-  localparam int SAMPLE_FRAC = 11;
   localparam int NV_W = 32;  // noise variance, LSB 2^-22
   localparam int Q_W = 16;  // Q^H components, LSB 2^-14
   localparam int Q_FRAC = 14;
@@ -42,7 +41,6 @@ package jmd_pkg;
   localparam int QR_NORM_W = 40;  // column norms, LSB 2^-22
   localparam int QR_R_W = 20;  // complex R before scaling, LSB 2^-11
   localparam int RSQ_W = 16;  // reciprocal square root mantissa, LSB 2^-14
-  localparam int RSQ_TABLE = 192;
   localparam int Z_W = 20;  // rotated z, LSB 2^-11
   localparam int R_W = 18;  // real-valued R', LSB 2^-11
   localparam int R2_W = 2 * R_W;  // r_rr squared, LSB 2^-22
@@ -74,7 +72,6 @@ package jmd_pkg;
   // Stream widths
   localparam int SMP_DATA_W = 256;
   localparam int SMP_WORD_W = 32 * NR_MAX;
-  localparam int FEEDS_PER_BEAT = 8;
   localparam int LLR_DATA_W = 128;
   localparam int LLR_PER_BEAT = LLR_DATA_W / LLR_W;
   localparam int EGR_WORD_W = 256;

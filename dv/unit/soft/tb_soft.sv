@@ -1,0 +1,332 @@
+// jmd_soft against the bit-exact model on random sorted lists
+module tb_soft;
+  import jmd_pkg::*;
+
+  timeunit 1ns; timeprecision 10ps;
+
+  localparam int FRAMES = 20000;
+  localparam int LATENCY = 8;
+  localparam int LANES = K_PER_CYCLE;
+  localparam logic [METRIC_W-1:0] METRIC_TOP = '1;
+
+  import "DPI-C" function void soft_ref_begin(
+    input int reduced,
+    input int nt,
+    input int mod,
+    input int k,
+    input int clamp,
+    input int scale_m,
+    input int scale_s
+  );
+  import "DPI-C" function void soft_ref_perm(
+    input int k,
+    input int user
+  );
+  import "DPI-C" function void soft_ref_surv(
+    input int index,
+    input int valid,
+    input int metric
+  );
+  import "DPI-C" function void soft_ref_sym(
+    input int index,
+    input int level,
+    input int sym
+  );
+  import "DPI-C" function int soft_ref_run();
+  import "DPI-C" function int soft_ref_llr(input int n);
+
+  typedef struct {
+    int        cycle;
+    soft_vec_t vec;
+  } expect_t;
+
+  logic                        clk;
+  logic                        rst_n;
+  logic                        valid_in;
+  vec_tag_t                    tag_in;
+  surv_t     [K_PER_CYCLE-1:0] surv_in;
+  logic                        soft_rd;
+  logic      [      CTX_W-1:0] soft_rd_ctx;
+  logic                        soft_rd_bank;
+  logic                        soft_rd_last;
+  soft_par_t                   soft_rd_data;
+  logic                        valid_out;
+  soft_vec_t                   vec_out;
+
+  surv_t                       list         [K_MAX];
+  soft_par_t                   par;
+  expect_t                     pending      [    $];
+  int                          cycle;
+  int                          errors;
+  int                          checked;
+  int                          clamped;
+  int                          saturated;
+  int                          frames_sent;
+  int                          beat;
+  int                          gap;
+  logic                        rd_seen;
+  soft_par_t                   rd_par;
+
+  initial clk = 1'b0;
+  always #1.25 clk = !clk;
+
+  jmd_soft u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_valid       (valid_in),
+      .i_tag         (tag_in),
+      .i_surv        (surv_in),
+      .o_soft_rd     (soft_rd),
+      .o_soft_rd_ctx (soft_rd_ctx),
+      .o_soft_rd_bank(soft_rd_bank),
+      .o_soft_rd_last(soft_rd_last),
+      .i_soft_rd_data(soft_rd_data),
+      .o_valid       (valid_out),
+      .o_vec         (vec_out)
+  );
+
+  function automatic logic [255:0] noise();
+    logic [255:0] bits;
+    for (int w = 0; w < 8; w++) begin
+      bits[32*w+:32] = $urandom;
+    end
+    return bits;
+  endfunction
+
+  function automatic int pick(int low, int high);
+    return low + int'($urandom_range(32'(high - low)));
+  endfunction
+
+  function automatic int odd_symbol(int pam);
+    return 2 * pick(0, pam - 1) - (pam - 1);
+  endfunction
+
+  function automatic void fail(string text);
+    if (errors < 20) begin
+      $display("FAIL soft: %s (cycle %0d)", text, cycle);
+    end
+    errors++;
+  endfunction
+
+  // One random frame: mode, sorted list, soft parameters and the expected LLRs
+  task automatic make_frame(output vec_tag_t tag, output expect_t exp);
+    int nt;
+    int mod;
+    int kval;
+    int pam;
+    int valid_count;
+    int style;
+    int metric;
+    int step;
+    int count;
+    int perm[$];
+
+    nt = pick(1, NT_MAX);
+    mod = pick(0, 2);
+    kval = (K_MAX == 16) ? (4 << pick(0, 2)) : (4 << pick(0, 1));
+    pam = 2 << mod;
+    valid_count = ($urandom_range(3) == 0) ? pick(1, kval) : kval;
+    style = pick(0, 3);
+
+    tag = vec_tag_t'(noise());
+    tag.nt = NT_W'(nt);
+    tag.mod = mod_e'(mod);
+    tag.k = kmode_e'(kval == 4 ? K_4 : (kval == 8 ? K_8 : K_16));
+
+    // Decision first, then survivors sharing its symbols with some chance
+    metric = (pick(0, 3) == 0) ? pick(0, 3) : pick(0, 32'(METRIC_TOP));
+    for (int i = 0; i < K_MAX; i++) begin
+      list[i] = surv_t'(noise());
+      list[i].valid = i < valid_count;
+      if (i < valid_count) begin
+        list[i].metric = METRIC_W'(metric);
+        for (int l = 0; l < NUM_LEVELS; l++) begin
+          if (l >= 2 * nt) begin
+            list[i].sym[l] = '0;
+          end else if (i > 0 && (style == 0 || pick(0, 99) < 60)) begin
+            list[i].sym[l] = list[0].sym[l];
+          end else begin
+            list[i].sym[l] = SYM_W'(odd_symbol(pam));
+          end
+        end
+        case (pick(
+            0, 4
+        ))
+          0: step = 0;
+          1: step = pick(0, 63);
+          2: step = pick(0, 4095);
+          3: step = pick(0, 1 << 18);
+          default: step = pick(0, 1 << 21);
+        endcase
+        metric += step;
+        if (metric > 32'(METRIC_TOP)) begin
+          metric = 32'(METRIC_TOP);
+        end
+      end
+    end
+
+    // Soft parameters: a realistic scale or any field value
+    for (int k = 0; k < nt; k++) begin
+      perm.push_back(k);
+    end
+    perm.shuffle();
+    par = soft_par_t'(noise());
+    for (int k = 0; k < nt; k++) begin
+      par.perm[k] = NT_W'(perm[k]);
+    end
+    if (style == 1) begin
+      par.scale_m = SCALE_M_W'(pick(0, (1 << SCALE_M_W) - 1));
+      par.scale_s = SCALE_S_W'(pick(0, (1 << SCALE_S_W) - 1));
+    end else begin
+      int y1;
+      y1 = pick(16384, 32768);
+      par.scale_m = SCALE_M_W'(((longint'(y1) * y1) >> 14) * pick(0, 255));
+      par.scale_s = SCALE_S_W'(52 - 2 * pick(0, 19));
+    end
+    par.clamp = CLAMP_W'(pick(0, LLR_MAX));
+
+    // Model
+    soft_ref_begin(int'(NUM_CTX == 4), nt, mod, kval, int'(par.clamp), int'(par.scale_m),
+                   int'(par.scale_s));
+    for (int k = 0; k < nt; k++) begin
+      soft_ref_perm(k, int'(par.perm[k]));
+    end
+    for (int i = 0; i < K_MAX; i++) begin
+      soft_ref_surv(i, int'(list[i].valid), int'(list[i].metric));
+      for (int l = 0; l < NUM_LEVELS; l++) begin
+        soft_ref_sym(i, l, int'($signed(list[i].sym[l])));
+      end
+    end
+    count = soft_ref_run();
+    if (count < 0) begin
+      fail("model rejected the frame");
+    end
+    exp.vec.tag = tag;
+    exp.vec.llr = '0;
+    for (int n = 0; n < count; n++) begin
+      exp.vec.llr[n] = LLR_W'(soft_ref_llr(n));
+      if (soft_ref_llr(n) == int'(par.clamp) || soft_ref_llr(n) == -int'(par.clamp)) begin
+        clamped++;
+      end
+      if (soft_ref_llr(n) == LLR_MAX || soft_ref_llr(n) == -LLR_MAX) begin
+        saturated++;
+      end
+    end
+  endtask
+
+  // Stimulus: frames at random spacing of four cycles or more
+  initial begin
+    vec_tag_t tag;
+    expect_t  exp;
+
+    rst_n = 1'b0;
+    valid_in = 1'b0;
+    tag_in = '0;
+    surv_in = '0;
+    errors = 0;
+    checked = 0;
+    clamped = 0;
+    saturated = 0;
+    frames_sent = 0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    while (frames_sent < FRAMES) begin
+      make_frame(tag, exp);
+      exp.cycle = cycle + 1 + LATENCY;
+      pending.push_back(exp);
+      for (beat = 0; beat < FRAME; beat++) begin
+        valid_in <= beat == 0;
+        tag_in   <= (beat == 0) ? tag : vec_tag_t'(noise());
+        for (int lane = 0; lane < LANES; lane++) begin
+          surv_in[lane] <= list[beat*LANES+lane];
+        end
+        @(posedge clk);
+      end
+      frames_sent++;
+      gap = ($urandom_range(3) == 0) ? pick(1, 6) : 0;
+      for (int g = 0; g < gap; g++) begin
+        valid_in <= 1'b0;
+        surv_in  <= (K_PER_CYCLE * $bits(surv_t))'({noise(), noise()});
+        @(posedge clk);
+      end
+    end
+    valid_in <= 1'b0;
+    repeat (LATENCY + 4) @(posedge clk);
+
+    if (pending.size() != 0) begin
+      fail($sformatf("%0d frames never came out", pending.size()));
+    end
+    $display("soft: %0d frames, %0d checked, %0d clamp-sized and %0d saturated LLRs, %0d errors",
+             frames_sent, checked, clamped, saturated, errors);
+    if (errors == 0 && checked == FRAMES && clamped > 0 && saturated > 0) begin
+      $display("PASS");
+      $finish;
+    end else begin
+      $display("FAIL soft");
+      $fatal(1);
+    end
+  end
+
+  // Soft store: the parameters come back one cycle after the read and are
+  // random at every other time, so the unit must capture them.
+  always @(posedge clk) begin
+    cycle   <= cycle + 1;
+    rd_seen <= soft_rd;
+    if (soft_rd) begin
+      if (!valid_in || soft_rd_ctx != tag_in.ctx || soft_rd_bank != tag_in.bank ||
+          soft_rd_last != tag_in.blk_last) begin
+        fail("soft store read does not match the frame");
+      end
+      rd_par <= par;
+    end
+  end
+
+  always_comb begin
+    soft_rd_data = rd_seen ? rd_par : soft_par_t'({cycle, ~cycle, cycle * 7, cycle});
+  end
+
+  // Scoreboard
+  initial
+    forever begin
+      @(posedge clk);
+      if (rst_n && valid_out) begin
+        if (pending.size() == 0) begin
+          fail("output without a frame");
+        end else begin
+          expect_t exp;
+          exp = pending.pop_front();
+          checked++;
+          if (cycle != exp.cycle) begin
+            fail($sformatf("latency off by %0d", cycle - exp.cycle));
+          end
+          if (vec_out.tag != exp.vec.tag) begin
+            fail("tag mismatch");
+          end
+          for (int n = 0; n < LLR_PER_VEC; n++) begin
+            if (vec_out.llr[n] != exp.vec.llr[n]) begin
+              fail($sformatf(
+                   "nt %0d mod %0d LLR %0d: got %0d, expected %0d",
+                   int'(exp.vec.tag.nt),
+                   int'(exp.vec.tag.mod),
+                   n,
+                   int'($signed(
+                       vec_out.llr[n]
+                   )),
+                   int'($signed(
+                       exp.vec.llr[n]
+                   ))
+                   ));
+            end
+          end
+        end
+      end
+    end
+
+  initial begin
+    cycle   = 0;
+    rd_seen = 1'b0;
+  end
+
+endmodule
