@@ -176,7 +176,9 @@ bits      field
 ========= ==============================================================
 
 A descriptor with length 0, an unaligned address or a nonzero reserved field
-faults the context (``FAULT.DESC_ERR``). A producer index more than
+faults the context (``FAULT.DESC_ERR``), and ``RING_CONS`` stays at that
+descriptor's index. Descriptors are read one per AXI read, and none are read
+while the context is DRAINING. A producer index more than
 ``2^RING_SIZE`` ahead of ``RING_CONS`` faults it with ``FAULT.RING_ERR``.
 
 Channel block
@@ -338,8 +340,14 @@ offset  name         type fields
 0x68    STAT_CLR     WO   write 1 to bit 0 to clear the context's statistics
 ======= ============ ==== =============================================================
 
-Reset values: CFG and CFG_ACTIVE are NR 4, NT 2, QPSK, K 4, LLR_SCALE 16;
-CLAMP is 127; everything not listed with a default is 0.
+Reset values: CFG and CFG_ACTIVE are NR 4, NT 2, QPSK, K 4, LLR_SCALE 16,
+and CLAMP is 127. The default ``SMP_CEIL`` is 32 pages (8 in the reduced
+build) and the default egress ceiling is 8 pages (26 in the reduced build).
+Everything not listed with a default is 0. A write of ``WEIGHT`` outside 1 to
+16, ``RING_SIZE`` outside 1 to 12 or ``AXI_LIMIT`` outside 1 to 8 is ignored.
+``PENDING_IDX`` reads 0 while ``PENDING`` is 0. ``POOLS[7:0]`` is the number
+of shared sample pages and ``POOLS[23:16]`` the egress pages that no reserve
+holds.
 
 The mode fields are ``NR`` 4 to NR_MAX, ``NT`` 2 to min(NT_MAX, NR), ``MOD``
 0 (QPSK), 1 (16QAM) or 2 (64QAM), ``K`` 0, 1 or 2 for 4, 8 or 16 (at most
@@ -361,7 +369,8 @@ one is pending replaces it if ``RING_PROD`` still equals ``PENDING_IDX`` (no
 descriptor has been posted since), and is otherwise rejected with
 ``EVENT.CFG_BUSY`` set. Software that posts a descriptor after a commit waits
 for ``PENDING`` to clear before it commits again. A commit while the context is
-DISABLED with no descriptor outstanding takes effect at once.
+DISABLED with no descriptor outstanding (``RING_PROD`` equal to ``RING_CONS``)
+takes effect at once and drops any pending configuration.
 
 Contexts
 ~~~~~~~~
