@@ -22,7 +22,7 @@ VERILATOR_SIM_FLAGS := --assert -Wall -Wno-fatal $(WAIVERS) \
 SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED)
 
 # Tests run by `make test`, each through its own test-<name> target
-UNIT_TESTS := common common-macro chst rot soft pool axi csr
+UNIT_TESTS := common common-macro chst rot soft pool axi csr sched ctx
 # C++ harness hook: a fragment dv/harness/*.mk adds names to HARNESS_TESTS and a test-<name> rule for each
 HARNESS_TESTS :=
 include $(wildcard dv/harness/*.mk)

@@ -1,0 +1,2 @@
+rtl/jmd_pkg.sv
+rtl/jmd_ctx.sv

@@ -1,0 +1,503 @@
+// jmd_ctx testbench: random commands, faults, busy flags and statistics
+
+// Helpers take int arguments of which only the low bits select a context
+/* verilator lint_off UNUSEDSIGNAL */
+module tb_ctx;
+  import jmd_pkg::*;
+
+  timeunit 1ns; timeprecision 100ps;
+
+  localparam int N = NUM_CTX;
+  localparam int CYCLES = 300000;
+  localparam int NUM_STATS = 5;
+  localparam int LIVENESS = 16;
+  localparam int LEN_ERR = 3;
+
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  // DUT ports
+  logic [N-1:0] cmd_enable;
+  logic [N-1:0] cmd_drain;
+  logic [N-1:0] cmd_reset;
+  logic fault;
+  logic [CTX_W-1:0] fault_ctx;
+  logic [3:0] fault_cause;
+  logic len_fault;
+  logic [CTX_W-1:0] len_fault_ctx;
+  logic [N-1:0] busy_jobq;
+  logic [N-1:0] busy_sqrd;
+  logic [N-1:0] busy_sched;
+  logic [N-1:0] busy_ingress;
+  logic [N-1:0] busy_egress;
+  bank_info_t bank_info[N][2];
+  logic issue;
+  logic [CTX_W-1:0] issue_ctx;
+  logic retire;
+  logic [CTX_W-1:0] retire_ctx;
+  ctx_state_e ctx_state[N];
+  logic [EPOCH_W-1:0] ctx_epoch[N];
+  logic [N-1:0] ctx_enable;
+  logic [N-1:0] ctx_flush;
+  logic [3:0] cause[N];
+  logic [N-1:0] evt_fault;
+  logic [N-1:0] evt_reset_done;
+  logic [N-1:0] evt_drain_done;
+  logic stat_drop;
+  logic stat_proto;
+  logic [CTX_W-1:0] stat_ctx;
+  logic stat_vec;
+  logic [CTX_W-1:0] stat_vec_ctx;
+  logic stat_blk;
+  logic [CTX_W-1:0] stat_blk_ctx;
+  logic stat_qr;
+  logic [CTX_W-1:0] stat_qr_ctx;
+  logic [N-1:0] stat_clr;
+  logic [31:0] stat[N][NUM_STATS];
+
+  jmd_ctx u_dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_cmd_enable    (cmd_enable),
+      .i_cmd_drain     (cmd_drain),
+      .i_cmd_reset     (cmd_reset),
+      .i_fault         (fault),
+      .i_fault_ctx     (fault_ctx),
+      .i_fault_cause   (fault_cause),
+      .i_len_fault     (len_fault),
+      .i_len_fault_ctx (len_fault_ctx),
+      .i_busy_jobq     (busy_jobq),
+      .i_busy_sqrd     (busy_sqrd),
+      .i_busy_sched    (busy_sched),
+      .i_busy_ingress  (busy_ingress),
+      .i_busy_egress   (busy_egress),
+      .i_bank_info     (bank_info),
+      .i_issue         (issue),
+      .i_issue_ctx     (issue_ctx),
+      .i_retire        (retire),
+      .i_retire_ctx    (retire_ctx),
+      .o_ctx_state     (ctx_state),
+      .o_ctx_epoch     (ctx_epoch),
+      .o_ctx_enable    (ctx_enable),
+      .o_ctx_flush     (ctx_flush),
+      .o_fault_cause   (cause),
+      .o_evt_fault     (evt_fault),
+      .o_evt_reset_done(evt_reset_done),
+      .o_evt_drain_done(evt_drain_done),
+      .i_stat_drop     (stat_drop),
+      .i_stat_proto    (stat_proto),
+      .i_stat_ctx      (stat_ctx),
+      .i_stat_vec      (stat_vec),
+      .i_stat_vec_ctx  (stat_vec_ctx),
+      .i_stat_blk      (stat_blk),
+      .i_stat_blk_ctx  (stat_blk_ctx),
+      .i_stat_qr       (stat_qr),
+      .i_stat_qr_ctx   (stat_qr_ctx),
+      .i_stat_clr      (stat_clr),
+      .o_stat          (stat)
+  );
+
+  // Random numbers (xorshift64*)
+  bit [63:0] rng_state;
+
+  function automatic int unsigned rand_below(int unsigned limit);
+    rng_state ^= rng_state >> 12;
+    rng_state ^= rng_state << 25;
+    rng_state ^= rng_state >> 27;
+    return int'((rng_state * 64'h2545f4914f6cdd1d) >> 33) % limit;
+  endfunction
+
+  function automatic bit chance(int unsigned per_mille);
+    return rand_below(1000) < per_mille;
+  endfunction
+
+  int errors;
+  int cycle;
+
+  task automatic error(string text);
+    if (errors < 30) begin
+      $display("ERROR cycle %0d: %s", cycle, text);
+    end
+    errors++;
+  endtask
+
+  // Inputs of the previous cycle and outputs seen then
+  typedef struct {
+    bit enable;
+    bit drain;
+    bit reset;
+    bit [3:0] fault_bits;
+    bit work_idle;
+    bit banks_free;
+    bit units_idle;
+    ctx_state_e state;
+    bit [EPOCH_W-1:0] epoch;
+    bit [3:0] cause;
+  } ctx_view_t;
+
+  ctx_view_t prev[N];
+  int in_flight[N];
+  bit flushed[N];
+  int idle_for[N];
+  int busy_hold[N];
+  longint model_stat[N][NUM_STATS];
+  typedef struct {
+    bit valid[NUM_STATS];
+    int ctx[NUM_STATS];
+    bit [N-1:0] clr;
+  } stat_event_t;
+  stat_event_t stat_pipe[$];
+
+  // Coverage of the interesting cases
+  int cov_enable;
+  int cov_drain_done;
+  int cov_reset_done;
+  int cov_fault;
+  int cov_accumulate;
+  int cov_reset_wins;
+  int cov_reset_disabled;
+  int cov_clear_wins;
+  int cov_reset_ignored;
+
+  // Checks on the state each context shows now against last cycle's inputs
+  task automatic check();
+    for (int c = 0; c < N; c++) begin
+      ctx_view_t p;
+      bit runs;
+      bit fault_go;
+      bit finishing;
+      p = prev[c];
+      runs = p.state == CTX_RUNNING || p.state == CTX_DRAINING;
+      fault_go = p.fault_bits != '0 && runs && !(p.reset && p.state != CTX_RESETTING);
+      finishing = p.state == CTX_RESETTING || p.state == CTX_DRAINING;
+
+      // Commands that apply must take effect, and nothing else may move
+      if (p.reset && p.state != CTX_RESETTING) begin
+        if (ctx_state[c] != CTX_RESETTING || ctx_epoch[c] != p.epoch + 1'b1) begin
+          error($sformatf(
+                "context %0d reset from %s gave %s epoch %0d",
+                c,
+                p.state.name(),
+                ctx_state[c].name(),
+                ctx_epoch[c]
+                ));
+        end
+        if (p.fault_bits != '0 && runs) begin
+          cov_reset_wins++;
+        end
+        if (p.state == CTX_DISABLED) begin
+          cov_reset_disabled++;
+        end
+      end else begin
+        if (p.reset) begin
+          cov_reset_ignored++;
+        end
+        if (ctx_epoch[c] != p.epoch) begin
+          error($sformatf("context %0d epoch changed without a reset", c));
+        end
+        if (fault_go) begin
+          if (ctx_state[c] != CTX_FAULTED) begin
+            error($sformatf("context %0d fault left it %s", c, ctx_state[c].name()));
+          end
+        end else if (p.drain && p.state == CTX_RUNNING) begin
+          if (ctx_state[c] != CTX_DRAINING) begin
+            error($sformatf("context %0d drain left it %s", c, ctx_state[c].name()));
+          end
+        end else if (p.enable && p.state == CTX_DISABLED) begin
+          if (ctx_state[c] != CTX_RUNNING) begin
+            error($sformatf("context %0d enable left it %s", c, ctx_state[c].name()));
+          end
+        end else if (ctx_state[c] != p.state) begin
+          if (!(finishing && ctx_state[c] == CTX_DISABLED)) begin
+            error(
+                $sformatf(
+                "context %0d moved from %s to %s on its own", c, p.state.name(), ctx_state[c].name()
+                ));
+          end else if (!flushed[c] || !p.units_idle) begin
+            error($sformatf("context %0d finished without a flush or with busy units", c));
+          end
+        end
+      end
+
+      // Pulses
+      if (ctx_enable[c] != (p.state == CTX_DISABLED && ctx_state[c] == CTX_RUNNING)) begin
+        error($sformatf("context %0d enable pulse %0b", c, ctx_enable[c]));
+      end
+      cov_enable += int'(ctx_enable[c]);
+      if (evt_fault[c] != (runs && ctx_state[c] == CTX_FAULTED)) begin
+        error($sformatf("context %0d fault event %0b", c, evt_fault[c]));
+      end
+      cov_fault += int'(evt_fault[c]);
+      if (evt_reset_done[c] != (p.state == CTX_RESETTING && ctx_state[c] == CTX_DISABLED)) begin
+        error($sformatf("context %0d reset event %0b", c, evt_reset_done[c]));
+      end
+      cov_reset_done += int'(evt_reset_done[c]);
+      if (evt_drain_done[c] != (p.state == CTX_DRAINING && ctx_state[c] == CTX_DISABLED)) begin
+        error($sformatf("context %0d drain event %0b", c, evt_drain_done[c]));
+      end
+      cov_drain_done += int'(evt_drain_done[c]);
+
+      // Flush: once per finish, only when the context's work is done
+      if (ctx_flush[c]) begin
+        if (!finishing || flushed[c]) begin
+          error($sformatf(
+                "context %0d flush in %s (already flushed %0b)", c, p.state.name(), flushed[c]));
+        end
+        if (!p.work_idle || (p.state == CTX_DRAINING && !p.banks_free)) begin
+          error($sformatf("context %0d flushed with work left", c));
+        end
+        if (cause[c] != '0) begin
+          error($sformatf("context %0d cause %b kept at its flush", c, cause[c]));
+        end
+        flushed[c] = 1'b1;
+      end
+      if (ctx_state[c] == CTX_RESETTING && p.state != CTX_RESETTING
+          || ctx_state[c] == CTX_DRAINING && p.state != CTX_DRAINING
+          || ctx_state[c] == CTX_DISABLED) begin
+        flushed[c] = 1'b0;
+      end
+
+      // Cause bits accumulate while running, draining or faulted
+      if (!ctx_flush[c]) begin
+        bit [3:0] want;
+        want = p.cause;
+        if (!(p.reset && p.state != CTX_RESETTING) && (runs || p.state == CTX_FAULTED)) begin
+          want = want | p.fault_bits;
+          if (p.state == CTX_FAULTED && p.fault_bits != '0) begin
+            cov_accumulate++;
+          end
+        end
+        if (cause[c] != want) begin
+          error($sformatf("context %0d cause %b, expected %b", c, cause[c], want));
+        end
+      end
+
+      // A finish whose conditions hold must complete within a few cycles
+      if (finishing && ctx_state[c] == p.state && p.work_idle && p.units_idle
+          && (p.state == CTX_RESETTING || p.banks_free)) begin
+        idle_for[c]++;
+        if (idle_for[c] > LIVENESS) begin
+          error($sformatf("context %0d stuck in %s", c, p.state.name()));
+          idle_for[c] = 0;
+        end
+      end else begin
+        idle_for[c] = 0;
+      end
+    end
+
+    // Statistics show the events of two cycles ago
+    while (stat_pipe.size() > 1) begin
+      stat_event_t e;
+      e = stat_pipe.pop_front();
+      for (int c = 0; c < N; c++) begin
+        for (int k = 0; k < NUM_STATS; k++) begin
+          if (e.clr[c]) begin
+            if (e.valid[k] && e.ctx[k] == c) begin
+              cov_clear_wins++;
+            end
+            model_stat[c][k] = 0;
+          end else if (e.valid[k] && e.ctx[k] == c) begin
+            model_stat[c][k] = (model_stat[c][k] + 1) & 64'hffff_ffff;
+          end
+        end
+      end
+    end
+    begin
+      for (int c = 0; c < N; c++) begin
+        for (int k = 0; k < NUM_STATS; k++) begin
+          if (longint'(stat[c][k]) != model_stat[c][k]) begin
+            error($sformatf(
+                  "context %0d counter %0d reads %0d, expected %0d",
+                  c,
+                  k,
+                  stat[c][k],
+                  model_stat[c][k]
+                  ));
+          end
+        end
+      end
+    end
+  endtask
+
+  // New inputs for this cycle
+  task automatic drive(int phase);
+    stat_event_t e;
+    int command_rate;
+    command_rate = phase == 0 ? 20 : 4;
+    fault = 1'b0;
+    len_fault = 1'b0;
+    fault_ctx = '0;
+    len_fault_ctx = '0;
+    fault_cause = '0;
+    issue = 1'b0;
+    retire = 1'b0;
+    issue_ctx = '0;
+    retire_ctx = '0;
+    for (int c = 0; c < N; c++) begin
+      cmd_enable[c] = chance(command_rate * 3);
+      cmd_drain[c]  = chance(command_rate);
+      cmd_reset[c]  = chance(command_rate / 2);
+      stat_clr[c]   = chance(10);
+      // Busy flags change in runs, and the banks are free most of the time
+      if (busy_hold[c] > 0) begin
+        busy_hold[c]--;
+      end else begin
+        busy_jobq[c] = chance(300);
+        busy_sqrd[c] = chance(300);
+        busy_sched[c] = chance(200);
+        busy_ingress[c] = chance(300);
+        busy_egress[c] = chance(300);
+        for (int b = 0; b < 2; b++) begin
+          bank_info[c][b].state = chance(700) ? BANK_FREE : bank_state_e'(rand_below(4));
+        end
+        busy_hold[c] = int'(rand_below(12));
+      end
+    end
+    if (chance(30)) begin
+      fault = 1'b1;
+      fault_ctx = CTX_W'(rand_below(N));
+      fault_cause = 4'(1 << rand_below(3));
+      // Now and then a reset in the same cycle
+      if (chance(200)) begin
+        cmd_reset[fault_ctx] = 1'b1;
+      end
+    end
+    if (chance(20)) begin
+      len_fault = 1'b1;
+      len_fault_ctx = CTX_W'(rand_below(N));
+    end
+    begin
+      int c;
+      c = int'(rand_below(N));
+      if ((ctx_state[c] == CTX_RUNNING || ctx_state[c] == CTX_DRAINING) && chance(400)) begin
+        issue = 1'b1;
+        issue_ctx = CTX_W'(c);
+      end
+      c = int'(rand_below(N));
+      if (in_flight[c] > 0 && chance(450)) begin
+        retire = 1'b1;
+        retire_ctx = CTX_W'(c);
+      end
+    end
+    if (issue) begin
+      in_flight[issue_ctx]++;
+    end
+    if (retire) begin
+      in_flight[retire_ctx]--;
+    end
+
+    stat_vec = chance(300);
+    stat_blk = chance(100);
+    stat_qr = chance(100);
+    stat_drop = chance(100);
+    stat_proto = !stat_drop && chance(100);
+    stat_ctx = CTX_W'(rand_below(N));
+    stat_vec_ctx = CTX_W'(rand_below(N));
+    stat_blk_ctx = CTX_W'(rand_below(N));
+    stat_qr_ctx = CTX_W'(rand_below(N));
+    e.valid = '{stat_vec, stat_blk, stat_drop, stat_proto, stat_qr};
+    e.ctx = '{
+        int'(stat_vec_ctx),
+        int'(stat_blk_ctx),
+        int'(stat_ctx),
+        int'(stat_ctx),
+        int'(stat_qr_ctx)
+    };
+    e.clr = stat_clr;
+    stat_pipe.push_back(e);
+
+    // Remember what the DUT sees in this cycle
+    for (int c = 0; c < N; c++) begin
+      prev[c].enable = cmd_enable[c];
+      prev[c].drain = cmd_drain[c];
+      prev[c].reset = cmd_reset[c];
+      prev[c].fault_bits = '0;
+      if (fault && int'(fault_ctx) == c) begin
+        prev[c].fault_bits = prev[c].fault_bits | fault_cause;
+      end
+      if (len_fault && int'(len_fault_ctx) == c) begin
+        prev[c].fault_bits[LEN_ERR] = 1'b1;
+      end
+      prev[c].work_idle = in_flight[c] == (issue && int'(issue_ctx) == c ? 1 : 0)
+          - (retire && int'(retire_ctx) == c ? 1 : 0) && !busy_sqrd[c] && !busy_sched[c]
+          && (ctx_state[c] != CTX_RESETTING || !busy_jobq[c]);
+      prev[c].banks_free = bank_info[c][0].state == BANK_FREE && bank_info[c][1].state == BANK_FREE;
+      prev[c].units_idle = !busy_ingress[c] && !busy_egress[c];
+      prev[c].state = ctx_state[c];
+      prev[c].epoch = ctx_epoch[c];
+      prev[c].cause = cause[c];
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", rng_state)) begin
+      rng_state = 64'd1;
+    end
+    rng_state = rng_state ^ 64'h9e3779b97f4a7c15;
+    errors = 0;
+    rst_n = 1'b0;
+    cmd_enable = '0;
+    cmd_drain = '0;
+    cmd_reset = '0;
+    stat_clr = '0;
+    fault = 1'b0;
+    len_fault = 1'b0;
+    issue = 1'b0;
+    retire = 1'b0;
+    stat_vec = 1'b0;
+    stat_blk = 1'b0;
+    stat_qr = 1'b0;
+    stat_drop = 1'b0;
+    stat_proto = 1'b0;
+    for (int c = 0; c < N; c++) begin
+      in_flight[c] = 0;
+      flushed[c] = 1'b0;
+      idle_for[c] = 0;
+      busy_hold[c] = 0;
+      busy_jobq[c] = 1'b0;
+      busy_sqrd[c] = 1'b0;
+      busy_sched[c] = 1'b0;
+      busy_ingress[c] = 1'b0;
+      busy_egress[c] = 1'b0;
+      for (int b = 0; b < 2; b++) begin
+        bank_info[c][b] = '0;
+      end
+      for (int k = 0; k < NUM_STATS; k++) begin
+        model_stat[c][k] = 0;
+      end
+    end
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    for (int c = 0; c < N; c++) begin
+      if (ctx_state[c] != CTX_DISABLED || ctx_epoch[c] != '0 || cause[c] != '0) begin
+        error("state after reset");
+      end
+    end
+    for (cycle = 0; cycle < CYCLES; cycle++) begin
+      @(negedge clk);
+      if (cycle > 0) begin
+        check();
+      end
+      drive(cycle < CYCLES / 2 ? 0 : 1);
+    end
+    $display("enables %0d, drains done %0d, resets done %0d (from DISABLED %0d, ignored %0d)",
+             cov_enable, cov_drain_done, cov_reset_done, cov_reset_disabled, cov_reset_ignored);
+    $display("faults %0d, causes added while faulted %0d, resets winning over a fault %0d",
+             cov_fault, cov_accumulate, cov_reset_wins);
+    $display("statistics clears meeting an increment %0d", cov_clear_wins);
+    if (cov_enable < 100 || cov_drain_done < 20 || cov_reset_done < 100 || cov_fault < 100
+        || cov_accumulate < 20 || cov_reset_wins < 5 || cov_reset_disabled < 5
+        || cov_clear_wins < 20 || cov_reset_ignored < 5) begin
+      error("a case was not reached often enough");
+    end
+    if (errors != 0) begin
+      $fatal(1, "FAIL: %0d errors", errors);
+    end
+    $display("PASS");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,3 @@
+rtl/jmd_pkg.sv
+rtl/jmd_sched_share.sv
+rtl/jmd_sched.sv

@@ -1,0 +1,1420 @@
+// jmd_sched testbench with models of the units around it
+
+// Helpers take int arguments of which only the low bits index the models,
+// and some tests leave figures of a shared helper unused.
+/* verilator lint_off UNUSEDSIGNAL */
+module tb_sched;
+  import jmd_pkg::*;
+
+  timeunit 1ns; timeprecision 100ps;
+
+  localparam int N = NUM_CTX;
+  localparam int MAX_BLOCKS = 4096;
+  localparam int WINDOW_CYCLES = 16384;
+  localparam int WINDOW_FRAMES = WINDOW_CYCLES / FRAME;
+  localparam int QR_SLOTS = 2;
+  localparam int EGR_DELAY = 2;
+  localparam int SETTLE = 4;
+  localparam longint FRAME_CYCLES = longint'(FRAME);
+
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  // DUT ports
+  logic [N-1:0] grp_valid;
+  grp_desc_t grp_desc[N];
+  logic grp_take;
+  logic [CTX_W-1:0] grp_take_ctx;
+  logic rd_valid;
+  vec_tag_t rd_tag;
+  bank_info_t bank_info[N][2];
+  logic bank_load;
+  logic [CTX_W-1:0] bank_load_ctx;
+  logic bank_load_bank;
+  logic [SEQ_W-1:0] bank_load_seq;
+  logic [BLK_LEN_W-1:0] bank_load_len;
+  mode_t bank_load_mode;
+  logic bank_drain;
+  logic [CTX_W-1:0] bank_drain_ctx;
+  logic bank_drain_bank;
+  logic [N-1:0] job_valid;
+  qr_job_t job[N];
+  logic [BLK_LEN_W-1:0] job_len[N];
+  logic qr_ready;
+  logic qr_grant;
+  logic [CTX_W-1:0] qr_grant_ctx;
+  logic qr_done;
+  logic [CTX_W-1:0] qr_done_ctx;
+  logic [QR_CYCLES_W-1:0] qr_done_cycles;
+  logic [EGR_AVAIL_W-1:0] egr_avail[N];
+  logic egr_rsv;
+  logic [CTX_W-1:0] egr_rsv_ctx;
+  logic [EGR_GRP_W-1:0] egr_rsv_words;
+  ctx_state_e ctx_state[N];
+  logic [EPOCH_W-1:0] ctx_epoch[N];
+  logic [N-1:0] ctx_flush;
+  logic [4:0] weight[N];
+  logic [7:0] rate[N];
+  logic [7:0] ceil_share[N];
+  logic len_fault;
+  logic [CTX_W-1:0] len_fault_ctx;
+  logic [N-1:0] ctx_busy;
+
+  jmd_sched u_dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_grp_valid      (grp_valid),
+      .i_grp_desc       (grp_desc),
+      .o_grp_take       (grp_take),
+      .o_grp_take_ctx   (grp_take_ctx),
+      .o_rd_valid       (rd_valid),
+      .o_rd_tag         (rd_tag),
+      .i_bank_info      (bank_info),
+      .o_bank_load      (bank_load),
+      .o_bank_load_ctx  (bank_load_ctx),
+      .o_bank_load_bank (bank_load_bank),
+      .o_bank_load_seq  (bank_load_seq),
+      .o_bank_load_len  (bank_load_len),
+      .o_bank_load_mode (bank_load_mode),
+      .o_bank_drain     (bank_drain),
+      .o_bank_drain_ctx (bank_drain_ctx),
+      .o_bank_drain_bank(bank_drain_bank),
+      .i_job_valid      (job_valid),
+      .i_job            (job),
+      .i_job_len        (job_len),
+      .i_qr_ready       (qr_ready),
+      .o_qr_grant       (qr_grant),
+      .o_qr_grant_ctx   (qr_grant_ctx),
+      .i_qr_done        (qr_done),
+      .i_qr_done_ctx    (qr_done_ctx),
+      .i_qr_done_cycles (qr_done_cycles),
+      .i_egr_words_avail(egr_avail),
+      .o_egr_rsv        (egr_rsv),
+      .o_egr_rsv_ctx    (egr_rsv_ctx),
+      .o_egr_rsv_words  (egr_rsv_words),
+      .i_ctx_state      (ctx_state),
+      .i_ctx_epoch      (ctx_epoch),
+      .i_ctx_flush      (ctx_flush),
+      .i_weight         (weight),
+      .i_rate           (rate),
+      .i_ceil           (ceil_share),
+      .o_len_fault      (len_fault),
+      .o_len_fault_ctx  (len_fault_ctx),
+      .o_ctx_busy       (ctx_busy)
+  );
+
+  // Random numbers (xorshift64*)
+  bit [63:0] rng_state;
+
+  function automatic int unsigned rand_below(int unsigned limit);
+    rng_state ^= rng_state >> 12;
+    rng_state ^= rng_state << 25;
+    rng_state ^= rng_state >> 27;
+    return int'((rng_state * 64'h2545f4914f6cdd1d) >> 33) % limit;
+  endfunction
+
+  function automatic int unsigned rand_range(int unsigned low, int unsigned high);
+    return low + rand_below(high - low + 1);
+  endfunction
+
+  // Test configuration
+  int blocks_defined[N];
+  int blk_ing_len[N][MAX_BLOCKS];
+  int blk_desc_len[N][MAX_BLOCKS];
+  mode_t blk_mode[N][MAX_BLOCKS];
+  bit ing_gate[N];
+  int cfg_qr_min;
+  int cfg_qr_max;
+  int cfg_fetch_min;
+  int cfg_fetch_max;
+  int cfg_drain_min;
+  int cfg_drain_max;
+  int cfg_egr_cap[N];
+  int cfg_egr_latency;
+  bit cfg_hide_stale;
+  bit req_enable[N];
+  bit req_reset[N];
+  bit req_drain[N];
+
+  // Ingress model
+  int ing_blk[N];
+  int ing_off[N];
+  int ing_hide[N];
+  bit ing_stale[N];
+  grp_desc_t ing_stale_desc[N];
+  bit hidden_shown[N];
+  bit rd_active[N];
+  int rd_blk[N];
+  int rd_len[N];
+  int rd_left[N];
+  bit rd_grp_blk_last[N];
+  int blk_issued[N][MAX_BLOCKS];
+
+  // Job queue and banks
+  int job_next[N];
+  int job_wait[N];
+  bank_state_e bk_state[N][2];
+  int bk_blk[N][2];
+  int bk_drain_timer[N][2];
+  typedef struct {
+    int ctx;
+    int bank;
+    int blk;
+    int cycles;
+    int started;
+  } qr_entry_t;
+  qr_entry_t qr_queue[$];
+  bit qr_done_next;
+  int qr_done_ctx_next;
+  int qr_done_cycles_next;
+
+  // Egress
+  int egr_used[N];
+  typedef struct {
+    longint due;
+    int ctx;
+    int words;
+  } release_t;
+  release_t releases[$];
+  int egr_hist[N][EGR_DELAY];
+
+  // Contexts
+  ctx_state_e st[N];
+  bit [EPOCH_W-1:0] ep[N];
+  bit resetting[N];
+  int reset_settle[N];
+  bit flush_next[N];
+  bit fault_next[N];
+
+  // Bookkeeping
+  longint cycle;
+  longint phase_ref;
+  longint last_issue;
+  longint last_grant;
+  int errors;
+  int test_errors;
+  int issues[N];
+  int grants[N];
+  int faults[N];
+  longint qr_cycles[N];
+  int frame_log[$];
+  int frame_single[$];
+  longint frame_next;
+  bit [2:0] elig_hist[N];
+  int missed;
+  bit check_missed;
+
+  task automatic error(string text);
+    if (errors < 30) begin
+      $display("ERROR %0t cycle %0d: %s", $time, cycle, text);
+    end
+    errors++;
+  endtask
+
+  function automatic int bits_of(mod_e mod);
+    return mod == MOD_QPSK ? 1 : mod == MOD_QAM16 ? 2 : 3;
+  endfunction
+
+  // Words of a group from the egress section of the interface specification
+  function automatic int group_words(int len, mode_t mode);
+    int bits;
+    bits = len * int'(mode.nt) * 2 * bits_of(mode.mod);
+    return (bits + 31) / 32;
+  endfunction
+
+  function automatic void head_of(int c, output bit valid, output grp_desc_t desc);
+    int n;
+    int len;
+    n = ing_blk[c];
+    desc = '0;
+    valid = 1'b0;
+    if (ing_gate[c] && n < blocks_defined[c]) begin
+      len = blk_ing_len[c][n] - ing_off[c];
+      if (len > GROUP_MAX) begin
+        len = GROUP_MAX;
+      end
+      valid = 1'b1;
+      desc.len = GRP_LEN_W'(len);
+      desc.blk_first = ing_off[c] == 0;
+      desc.blk_last = ing_off[c] + len == blk_ing_len[c][n];
+    end
+  endfunction
+
+  function automatic bit qr_holds(int c);
+    foreach (qr_queue[i]) begin
+      if (qr_queue[i].ctx == c) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Model state after a global reset
+  task automatic model_reset();
+    for (int c = 0; c < N; c++) begin
+      ing_blk[c] = 0;
+      ing_off[c] = 0;
+      ing_hide[c] = 0;
+      ing_stale[c] = 0;
+      hidden_shown[c] = 0;
+      rd_active[c] = 0;
+      job_next[c] = 0;
+      job_wait[c] = 0;
+      egr_used[c] = 0;
+      st[c] = CTX_DISABLED;
+      ep[c] = '0;
+      resetting[c] = 0;
+      flush_next[c] = 0;
+      fault_next[c] = 0;
+      issues[c] = 0;
+      grants[c] = 0;
+      faults[c] = 0;
+      qr_cycles[c] = 0;
+      for (int b = 0; b < 2; b++) begin
+        bk_state[c][b] = BANK_FREE;
+        bk_blk[c][b] = -1;
+        bk_drain_timer[c][b] = 0;
+      end
+      for (int k = 0; k < EGR_DELAY; k++) begin
+        egr_hist[c][k] = cfg_egr_cap[c];
+      end
+      for (int n = 0; n < MAX_BLOCKS; n++) begin
+        blk_issued[c][n] = 0;
+      end
+    end
+    qr_queue.delete();
+    releases.delete();
+    qr_done_next = 0;
+    phase_ref = -1;
+    last_issue = -100;
+    last_grant = -100;
+    frame_log.delete();
+    frame_single.delete();
+    missed = 0;
+    for (int c = 0; c < N; c++) begin
+      elig_hist[c] = '0;
+    end
+  endtask
+
+  // Context flush, as jmd_ctx sends it once the context is idle
+  task automatic flush_context(int c);
+    ing_blk[c]   = 0;
+    ing_off[c]   = 0;
+    ing_hide[c]  = 0;
+    rd_active[c] = 0;
+    job_next[c]  = 0;
+    job_wait[c]  = 0;
+    for (int b = 0; b < 2; b++) begin
+      bk_state[c][b] = BANK_FREE;
+      bk_blk[c][b] = -1;
+      bk_drain_timer[c][b] = 0;
+    end
+    for (int n = 0; n < MAX_BLOCKS; n++) begin
+      blk_issued[c][n] = 0;
+    end
+  endtask
+
+  // Checks on what the DUT did in the cycle that just ended
+  // The model's view of whether a context could start a group this cycle,
+  // from the inputs the DUT sees now
+  function automatic bit eligible_now(int c);
+    bit valid;
+    grp_desc_t head;
+    int n;
+    int pos;
+    head_of(c, valid, head);
+    n   = ing_blk[c];
+    pos = ing_off[c];
+    if (!valid || (ctx_state[c] != CTX_RUNNING && ctx_state[c] != CTX_DRAINING)) begin
+      return 1'b0;
+    end
+    if (bank_info[c][n%2].state != BANK_READY || bk_blk[c][n%2] != n) begin
+      return 1'b0;
+    end
+    if (pos + int'(head.len) > blk_desc_len[c][n]
+        || (head.blk_last && pos + int'(head.len) != blk_desc_len[c][n])) begin
+      return 1'b0;
+    end
+    return group_words(int'(head.len), blk_mode[c][n]) <= int'(egr_avail[c]);
+  endfunction
+
+  task automatic observe();
+    bit any_eligible;
+
+    // Busy flag: high while the context has vectors of a group left
+    for (int c = 0; c < N; c++) begin
+      if (ctx_busy[c] != rd_active[c]) begin
+        error($sformatf(
+              "context %0d busy %0b with a group %0sin progress",
+              c,
+              ctx_busy[c],
+              rd_active[c] ? "" : "not "
+              ));
+      end
+    end
+
+    // A frame start without an issue while a context was eligible over the
+    // three cycles the DUT looks at is a missed slot
+    any_eligible = 1'b0;
+    for (int c = 0; c < N; c++) begin
+      elig_hist[c] = {elig_hist[c][1:0], eligible_now(c)};
+      if (elig_hist[c] == 3'b111) begin
+        any_eligible = 1'b1;
+      end
+    end
+    if (check_missed && phase_ref >= 0 && cycle % FRAME_CYCLES == phase_ref && !rd_valid
+        && any_eligible) begin
+      missed++;
+      if (missed <= 5) begin
+        error("frame without an issue while a group was eligible");
+      end
+    end
+
+    // Groups cut short when their context stops
+    if (phase_ref >= 0 && cycle % FRAME_CYCLES == phase_ref) begin
+      for (int c = 0; c < N; c++) begin
+        if (rd_active[c] && ctx_state[c] != CTX_RUNNING && ctx_state[c] != CTX_DRAINING) begin
+          rd_active[c] = 1'b0;
+        end
+      end
+    end
+
+    // Group take
+    if (grp_take) begin
+      int c;
+      bit valid;
+      grp_desc_t head;
+      c = int'(grp_take_ctx);
+      head_of(c, valid, head);
+      if (!grp_valid[c] || hidden_shown[c]) begin
+        error($sformatf("take of context %0d without a visible group", c));
+      end else if (!valid || head != grp_desc[c]) begin
+        error($sformatf("take of context %0d does not match its head group", c));
+      end
+      if (!rd_valid || rd_tag.ctx != grp_take_ctx || !rd_tag.grp_first) begin
+        error("take without the group's first vector");
+      end
+      if (rd_active[c]) begin
+        error($sformatf("take of context %0d while its previous group is unfinished", c));
+      end
+      if (!egr_rsv || egr_rsv_ctx != grp_take_ctx) begin
+        error("take without an egress reservation");
+      end else begin
+        int want;
+        want = group_words(int'(head.len), blk_mode[c][ing_blk[c]]);
+        if (int'(egr_rsv_words) != want) begin
+          error($sformatf(
+                "reserved %0d words for a %0d-vector group, expected %0d",
+                egr_rsv_words,
+                head.len,
+                want
+                ));
+        end
+        if (want > cfg_egr_cap[c] - egr_used[c]) begin
+          error($sformatf(
+                "reservation of %0d words with %0d free", want, cfg_egr_cap[c] - egr_used[c]));
+        end
+        egr_used[c] += want;
+        releases.push_back('{cycle + longint'(head.len) * FRAME_CYCLES + longint'(cfg_egr_latency),
+                           c, want});
+      end
+      rd_active[c] = 1'b1;
+      rd_blk[c] = ing_blk[c];
+      rd_len[c] = int'(head.len);
+      rd_left[c] = int'(head.len);
+      rd_grp_blk_last[c] = head.blk_last;
+      ing_off[c] += int'(head.len);
+      if (head.blk_last) begin
+        ing_blk[c]++;
+        ing_off[c] = 0;
+      end
+      ing_hide[c] = int'(rand_below(4)) + 1;
+      ing_stale[c] = cfg_hide_stale && rand_below(2) == 1;
+      ing_stale_desc[c] = head;
+    end else if (egr_rsv) begin
+      error("egress reservation without a take");
+    end
+
+    // Vector issue
+    if (rd_valid) begin
+      int c;
+      int n;
+      bit first;
+      bit last;
+      c = int'(rd_tag.ctx);
+      n = rd_blk[c];
+      if (phase_ref < 0) begin
+        phase_ref  = cycle % FRAME_CYCLES;
+        frame_next = cycle;
+      end else if (cycle % FRAME_CYCLES != phase_ref) begin
+        error("issue outside the frame's first cycle");
+      end
+      if (cycle - last_issue < FRAME_CYCLES) begin
+        error("two issues within one frame");
+      end
+      last_issue = cycle;
+      if (!rd_active[c]) begin
+        error($sformatf("issue for context %0d with no group taken", c));
+      end else begin
+        first = rd_left[c] == rd_len[c];
+        last  = rd_left[c] == 1;
+        if (rd_tag.grp_first != first || rd_tag.grp_last != last
+            || rd_tag.blk_last != (last && rd_grp_blk_last[c])) begin
+          error($sformatf(
+                "context %0d group flags %b%b%b",
+                c,
+                rd_tag.grp_first,
+                rd_tag.grp_last,
+                rd_tag.blk_last
+                ));
+        end
+        if (int'(rd_tag.seq) != n % 16 || int'(rd_tag.bank) != n % 2) begin
+          error($sformatf(
+                "context %0d tag seq %0d bank %0d for block %0d", c, rd_tag.seq, rd_tag.bank, n));
+        end
+        if (rd_tag.epoch != ep[c]) begin
+          error($sformatf("context %0d tag epoch %0d, context epoch %0d", c, rd_tag.epoch, ep[c]));
+        end
+        if (rd_tag.nt != blk_mode[c][n].nt || rd_tag.mod != blk_mode[c][n].mod
+            || rd_tag.k != blk_mode[c][n].k) begin
+          error($sformatf("context %0d tag mode does not match block %0d", c, n));
+        end
+        if (bank_info[c][n%2].state != BANK_READY || bk_blk[c][n%2] != n
+            || int'(bank_info[c][n%2].seq) != n % 16) begin
+          error($sformatf("context %0d block %0d issued from a bank that is not ready for it", c, n
+                ));
+        end
+        if (ctx_state[c] != CTX_RUNNING && ctx_state[c] != CTX_DRAINING) begin
+          error($sformatf("issue for context %0d in state %s", c, ctx_state[c].name()));
+        end
+        blk_issued[c][n]++;
+        if (blk_issued[c][n] > blk_desc_len[c][n]) begin
+          error($sformatf(
+                "context %0d block %0d issued past its length %0d", c, n, blk_desc_len[c][n]));
+        end
+        rd_left[c]--;
+        if (rd_left[c] == 0) begin
+          rd_active[c] = 1'b0;
+        end
+      end
+      issues[c]++;
+    end
+
+    // Frame log, one entry per frame from the first issue on
+    if (phase_ref >= 0 && cycle == frame_next) begin
+      frame_log.push_back(rd_valid ? int'(rd_tag.ctx) : -1);
+      frame_single.push_back(int'(rd_valid && rd_tag.grp_first && rd_tag.grp_last));
+      frame_next += FRAME_CYCLES;
+    end
+
+    // QR grant
+    if (qr_grant != bank_load) begin
+      error("grant and bank load differ");
+    end
+    if (qr_grant) begin
+      int c;
+      int j;
+      c = int'(qr_grant_ctx);
+      j = job_next[c];
+      if (!qr_ready) begin
+        error("grant while the QR engine is not ready");
+      end
+      if (cycle - last_grant < 4) begin
+        error($sformatf("grant %0d cycles after the last one", cycle - last_grant));
+      end
+      last_grant = cycle;
+      if (ctx_state[c] != CTX_RUNNING) begin
+        error($sformatf("grant to context %0d in state %s", c, ctx_state[c].name()));
+      end
+      if (!job_valid[c]) begin
+        error($sformatf("grant to context %0d without a job", c));
+      end
+      if (bank_info[c][j%2].state != BANK_FREE && bank_info[c][j%2].state != BANK_DRAINING) begin
+        error($sformatf("grant to context %0d into a %s bank", c, bank_info[c][j%2].state.name()));
+      end
+      if (bank_load_ctx != qr_grant_ctx || int'(bank_load_bank) != j % 2
+          || int'(bank_load_seq) != j % 16 || int'(bank_load_len) != blk_desc_len[c][j]
+          || bank_load_mode != blk_mode[c][j]) begin
+        error($sformatf("bank load fields for context %0d job %0d", c, j));
+      end
+      if (job_valid[c] && st[c] == CTX_RUNNING) begin
+        bk_state[c][j%2] = BANK_LOADING;
+        bk_blk[c][j%2]   = j;
+        qr_queue.push_back('{c, j % 2, j, int'(rand_range(cfg_qr_min, cfg_qr_max)), -1});
+        job_next[c]++;
+        job_wait[c] = int'(rand_range(cfg_fetch_min, cfg_fetch_max));
+      end
+      grants[c]++;
+    end
+
+    // Bank drain
+    if (bank_drain) begin
+      int c;
+      int b;
+      c = int'(bank_drain_ctx);
+      b = int'(bank_drain_bank);
+      if (bk_state[c][b] != BANK_READY) begin
+        error($sformatf("drain of context %0d bank %0d in state %s", c, b, bk_state[c][b].name()));
+      end else if (blk_issued[c][bk_blk[c][b]] != blk_ing_len[c][bk_blk[c][b]]) begin
+        error($sformatf("drain of context %0d block %0d before its last vector", c, bk_blk[c][b]));
+      end
+      bk_state[c][b] = BANK_DRAINING;
+      bk_drain_timer[c][b] = int'(rand_range(cfg_drain_min, cfg_drain_max));
+    end
+
+    // Length fault: the context's head group must overrun or underrun its block
+    if (len_fault) begin
+      int c;
+      bit valid;
+      grp_desc_t head;
+      int n;
+      c = int'(len_fault_ctx);
+      n = ing_blk[c];
+      head_of(c, valid, head);
+      if (!valid || !(ing_off[c] + int'(head.len) > blk_desc_len[c][n]
+          || (head.blk_last && ing_off[c] + int'(head.len) < blk_desc_len[c][n]))) begin
+        error($sformatf("length fault for context %0d whose head group is in bounds", c));
+      end
+      if (st[c] == CTX_FAULTED) begin
+        error($sformatf("second length fault for context %0d", c));
+      end
+      faults[c]++;
+      fault_next[c] = 1'b1;
+    end
+  endtask
+
+  // Model time step
+  task automatic advance();
+    // Contexts
+    for (int c = 0; c < N; c++) begin
+      if (fault_next[c] && (st[c] == CTX_RUNNING || st[c] == CTX_DRAINING)) begin
+        st[c] = CTX_FAULTED;
+      end
+      fault_next[c] = 1'b0;
+      if (req_reset[c] && st[c] != CTX_RESETTING) begin
+        st[c] = CTX_RESETTING;
+        ep[c]++;
+        resetting[c] = 1'b1;
+        reset_settle[c] = SETTLE;
+      end else if (req_drain[c] && st[c] == CTX_RUNNING) begin
+        st[c] = CTX_DRAINING;
+      end else if (req_enable[c] && st[c] == CTX_DISABLED) begin
+        st[c] = CTX_RUNNING;
+      end
+      req_reset[c]  = 1'b0;
+      req_drain[c]  = 1'b0;
+      req_enable[c] = 1'b0;
+      flush_next[c] = 1'b0;
+      if (resetting[c]) begin
+        if (reset_settle[c] > 0) begin
+          reset_settle[c]--;
+        end else if (!ctx_busy[c] && !qr_holds(c)) begin
+          flush_next[c] = 1'b1;
+          flush_context(c);
+          resetting[c] = 1'b0;
+          st[c] = CTX_DISABLED;
+        end
+      end
+    end
+
+    // Ingress head visibility after a take
+    for (int c = 0; c < N; c++) begin
+      if (ing_hide[c] > 0) begin
+        ing_hide[c]--;
+      end
+    end
+
+    // Banks
+    for (int c = 0; c < N; c++) begin
+      for (int b = 0; b < 2; b++) begin
+        if (bk_drain_timer[c][b] > 0) begin
+          bk_drain_timer[c][b]--;
+          if (bk_drain_timer[c][b] == 0 && bk_state[c][b] == BANK_DRAINING) begin
+            bk_state[c][b] = BANK_FREE;
+          end
+        end
+      end
+    end
+
+    // QR engine: the head job runs and writes back once its bank has drained
+    qr_done_next = 1'b0;
+    if (qr_queue.size() > 0) begin
+      if (qr_queue[0].started < 0) begin
+        qr_queue[0].started = int'(cycle);
+      end
+      if (qr_queue[0].cycles > 0) begin
+        qr_queue[0].cycles--;
+      end
+      if (qr_queue[0].cycles == 0 && bk_drain_timer[qr_queue[0].ctx][qr_queue[0].bank] == 0) begin
+        int c;
+        int b;
+        c = qr_queue[0].ctx;
+        b = qr_queue[0].bank;
+        if (bk_state[c][b] == BANK_LOADING && bk_blk[c][b] == qr_queue[0].blk) begin
+          bk_state[c][b] = BANK_READY;
+          qr_done_next = 1'b1;
+          qr_done_ctx_next = c;
+          qr_done_cycles_next = int'(cycle) - qr_queue[0].started + 1;
+          if (qr_done_cycles_next > 1023) begin
+            qr_done_cycles_next = 1023;
+          end
+          qr_cycles[c] += longint'(qr_done_cycles_next);
+        end
+        void'(qr_queue.pop_front());
+      end
+    end
+
+    // Job fetch
+    for (int c = 0; c < N; c++) begin
+      if (job_wait[c] > 0) begin
+        job_wait[c]--;
+      end
+    end
+
+    // Egress releases, and the space the DUT sees two cycles later
+    for (int i = releases.size() - 1; i >= 0; i--) begin
+      if (releases[i].due <= cycle) begin
+        egr_used[releases[i].ctx] -= releases[i].words;
+        releases.delete(i);
+      end
+    end
+    for (int c = 0; c < N; c++) begin
+      for (int k = EGR_DELAY - 1; k > 0; k--) begin
+        egr_hist[c][k] = egr_hist[c][k-1];
+      end
+      egr_hist[c][0] = cfg_egr_cap[c] - egr_used[c];
+    end
+  endtask
+
+  // Drive the DUT inputs for the next cycle
+  task automatic present();
+    for (int c = 0; c < N; c++) begin
+      bit valid;
+      grp_desc_t head;
+      int j;
+
+      head_of(c, valid, head);
+      hidden_shown[c] <= ing_hide[c] > 0;
+      if (ing_hide[c] > 0) begin
+        grp_valid[c] <= ing_stale[c];
+        grp_desc[c]  <= ing_stale_desc[c];
+      end else begin
+        grp_valid[c] <= valid;
+        grp_desc[c]  <= head;
+      end
+
+      for (int b = 0; b < 2; b++) begin
+        bank_info_t info;
+        info = '0;
+        info.state = bk_state[c][b];
+        if (bk_blk[c][b] >= 0) begin
+          info.seq  = SEQ_W'(bk_blk[c][b]);
+          info.len  = BLK_LEN_W'(blk_desc_len[c][bk_blk[c][b]]);
+          info.mode = blk_mode[c][bk_blk[c][b]];
+        end
+        bank_info[c][b] <= info;
+      end
+
+      j = job_next[c];
+      job_valid[c] <= (st[c] == CTX_RUNNING) && j < blocks_defined[c] && job_wait[c] == 0;
+      job[c] <= '{
+          ctx: CTX_W'(c),
+          epoch: ep[c],
+          seq: SEQ_W'(j),
+          bank: j[0],
+          mode: blk_mode[c][j%MAX_BLOCKS]
+      };
+      job_len[c] <= BLK_LEN_W'(blk_desc_len[c][j%MAX_BLOCKS]);
+
+      egr_avail[c] <= EGR_AVAIL_W'(egr_hist[c][EGR_DELAY-1] > 63 ? 63 : egr_hist[c][EGR_DELAY-1]);
+
+      ctx_state[c] <= st[c];
+      ctx_epoch[c] <= ep[c];
+      ctx_flush[c] <= flush_next[c];
+    end
+    qr_ready <= qr_queue.size() < QR_SLOTS;
+    qr_done <= qr_done_next;
+    qr_done_ctx <= CTX_W'(qr_done_ctx_next);
+    qr_done_cycles <= QR_CYCLES_W'(qr_done_cycles_next);
+  endtask
+
+  // The models update their own state at once, and drive the DUT inputs
+  // with nonblocking assignments only
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_reset();
+    end else begin
+      cycle++;
+      observe();
+      advance();
+    end
+    present();
+  end
+  /* verilator lint_on BLKSEQ */
+
+  // Test setup helpers
+  function automatic mode_t make_mode(int nt, mod_e mod, kmode_e k);
+    mode_t mode;
+    mode = '0;
+    mode.nr = NR_W'(NR_MAX);
+    mode.nt = NT_W'(nt);
+    mode.mod = mod;
+    mode.k = k;
+    mode.llr_scale = 8'd16;
+    mode.clamp = 7'd127;
+    return mode;
+  endfunction
+
+  function automatic mode_t some_mode(int c, int n);
+    int nt;
+    nt = 2 + (c + n) % (NT_MAX - 1);
+    return make_mode(nt, mod_e'((c + 2 * n) % 3), kmode_e'(n % 2));
+  endfunction
+
+  // Block lengths: kind 0 multiples of 16 from 96 to 208, kind 1 lengths
+  // from 96 to 208 that are not multiples of 16, kind 2 a given length
+  task automatic define_blocks(int c, int count, int kind, int fixed_len, bit vary_mode);
+    blocks_defined[c] = count;
+    for (int n = 0; n < count; n++) begin
+      int len;
+      if (kind == 0) begin
+        len = 16 * int'(rand_range(6, 13));
+      end else if (kind == 1) begin
+        len = int'(rand_range(96, 208));
+        if (len % 16 == 0) begin
+          len++;
+        end
+      end else begin
+        len = fixed_len;
+      end
+      blk_ing_len[c][n] = len;
+      blk_desc_len[c][n] = len;
+      blk_mode[c][n] = vary_mode ? some_mode(c, n) : make_mode(NT_MAX, MOD_QAM64, K_16);
+    end
+  endtask
+
+  task automatic setup_defaults();
+    for (int c = 0; c < N; c++) begin
+      blocks_defined[c] = 0;
+      ing_gate[c] = 1'b1;
+      cfg_egr_cap[c] = 1024;
+      weight[c] = 5'd1;
+      rate[c] = 8'd0;
+      ceil_share[c] = 8'd0;
+      req_enable[c] = 1'b0;
+      req_reset[c] = 1'b0;
+      req_drain[c] = 1'b0;
+      for (int n = 0; n < MAX_BLOCKS; n++) begin
+        blk_ing_len[c][n] = 1;
+        blk_desc_len[c][n] = 1;
+        blk_mode[c][n] = make_mode(2, MOD_QPSK, K_4);
+      end
+    end
+    cfg_qr_min = 150;
+    cfg_qr_max = 384;
+    cfg_fetch_min = 40;
+    cfg_fetch_max = 200;
+    cfg_drain_min = 300;
+    cfg_drain_max = 450;
+    cfg_egr_latency = 400;
+    cfg_hide_stale = 1'b1;
+    check_missed = 1'b1;
+  endtask
+
+  task automatic global_reset();
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    cycle = 0;
+  endtask
+
+  task automatic enable(int c);
+    req_enable[c] = 1'b1;
+  endtask
+
+  task automatic run_cycles(int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic wait_disabled(int c, int limit);
+    for (int t = 0; t < limit && st[c] != CTX_DISABLED; t++) begin
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic begin_test(string name);
+    $display("-- %s", name);
+    test_errors = errors;
+  endtask
+
+  task automatic end_test(string name);
+    $display("   %s: %0d errors", name, errors - test_errors);
+  endtask
+
+  // Frames without an issue between the first and the last issue
+  function automatic int bubbles_between(int from, int upto);
+    int count;
+    count = 0;
+    for (int f = from; f < upto && f < frame_log.size(); f++) begin
+      if (frame_log[f] < 0) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic int last_issue_frame();
+    for (int f = frame_log.size() - 1; f >= 0; f--) begin
+      if (frame_log[f] >= 0) begin
+        return f;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Slot shares over every window of WINDOW_FRAMES frames starting at or
+  // after frame 'from'. Returns the worst deviations from 'expected'.
+  task automatic window_shares(int from, real expected[N], int active, output real worst_pp,
+                               output real worst_rel, output real min_share[N],
+                               output real max_share[N], output int windows);
+    int prefix[N][$];
+    int total;
+    worst_pp  = 0.0;
+    worst_rel = 0.0;
+    windows   = 0;
+    for (int c = 0; c < N; c++) begin
+      prefix[c].push_back(0);
+      min_share[c] = 1.0;
+      max_share[c] = 0.0;
+    end
+    total = frame_log.size() - from;
+    for (int f = 0; f < total; f++) begin
+      for (int c = 0; c < N; c++) begin
+        prefix[c].push_back(prefix[c][f] + (frame_log[from+f] == c ? 1 : 0));
+      end
+    end
+    for (int s = 0; s + WINDOW_FRAMES <= total; s++) begin
+      windows++;
+      for (int c = 0; c < active; c++) begin
+        real share;
+        real dev;
+        share = real'(prefix[c][s+WINDOW_FRAMES] - prefix[c][s]) / real'(WINDOW_FRAMES);
+        dev   = share > expected[c] ? share - expected[c] : expected[c] - share;
+        if (dev * 100.0 > worst_pp) begin
+          worst_pp = dev * 100.0;
+        end
+        if (expected[c] > 0.0 && dev / expected[c] > worst_rel) begin
+          worst_rel = dev / expected[c];
+        end
+        if (share < min_share[c]) begin
+          min_share[c] = share;
+        end
+        if (share > max_share[c]) begin
+          max_share[c] = share;
+        end
+      end
+    end
+  endtask
+
+  // Tests
+
+  // Back-to-back one-vector groups of different contexts: every context has
+  // two one-vector blocks whose banks are loaded before the groups appear.
+  task automatic test_bubble_contexts();
+    int first;
+    int last;
+    int bubbles;
+    begin_test("one-vector groups of different contexts");
+    setup_defaults();
+    cfg_qr_min = 20;
+    cfg_qr_max = 40;
+    cfg_fetch_min = 1;
+    cfg_fetch_max = 4;
+    for (int c = 0; c < N; c++) begin
+      define_blocks(c, 2, 2, 1, 1'b1);
+      ing_gate[c] = 1'b0;
+    end
+    global_reset();
+    for (int c = 0; c < N; c++) begin
+      enable(c);
+    end
+    run_cycles(120 * N);
+    for (int c = 0; c < N; c++) begin
+      if (bank_info[c][0].state != BANK_READY || bank_info[c][1].state != BANK_READY) begin
+        error($sformatf("context %0d banks were not loaded", c));
+      end
+      ing_gate[c] = 1'b1;
+    end
+    run_cycles(8 * N + 40);
+    first = 0;
+    last = last_issue_frame();
+    bubbles = bubbles_between(first, last);
+    if (last + 1 != 2 * N || bubbles != 0 || missed != 0) begin
+      error($sformatf("%0d groups issued over %0d frames with %0d bubbles", 2 * N, last + 1, bubbles
+            ));
+    end
+    for (int f = 1; f <= last; f++) begin
+      if (frame_log[f] == frame_log[f-1]) begin
+        error("same context twice in a row where another one was waiting");
+      end
+    end
+    $display("   %0d one-vector groups in %0d frames, %0d bubbles", 2 * N, last + 1, bubbles);
+    end_test("bubble_contexts");
+  endtask
+
+  // One context with blocks of 49, 49 and 1 vectors. A 49-vector block ends
+  // in a one-vector group, which is followed by the next block's first group
+  // or by a one-vector block. After a one-vector block the next block has to
+  // wait for its bank, which the missed-frame check allows for.
+  task automatic test_bubble_same_context(bit stale);
+    int vectors;
+    int expected;
+    int seen;
+    begin_test($sformatf(
+               "one context, blocks of 49, 49 and 1 (%0s head after a take)",
+               stale ? "stale or missing" : "missing"
+               ));
+    setup_defaults();
+    cfg_hide_stale = stale;
+    cfg_qr_min = 10;
+    cfg_qr_max = 24;
+    cfg_fetch_min = 1;
+    cfg_fetch_max = 4;
+    cfg_drain_min = 10;
+    cfg_drain_max = 20;
+    define_blocks(0, 42, 2, 1, 1'b1);
+    vectors  = 0;
+    expected = 0;
+    for (int n = 0; n < 42; n++) begin
+      blk_ing_len[0][n]  = (n % 3 == 2) ? 1 : 49;
+      blk_desc_len[0][n] = blk_ing_len[0][n];
+      vectors += blk_ing_len[0][n];
+      if (n < 41 && blk_ing_len[0][n] == 49) begin
+        expected++;
+      end
+    end
+    ing_gate[0] = 1'b0;
+    global_reset();
+    enable(0);
+    run_cycles(200);
+    ing_gate[0] = 1'b1;
+    run_cycles(vectors * 4 + 2000);
+    seen = 0;
+    for (int f = 0; f + 1 < frame_log.size(); f++) begin
+      if (frame_single[f] != 0 && frame_log[f] == 0 && frame_log[f+1] == 0) begin
+        seen++;
+      end
+    end
+    if (issues[0] != vectors || missed != 0 || seen != expected) begin
+      error($sformatf(
+            "%0d of %0d vectors, %0d missed frames, %0d of %0d follow-ups",
+            issues[0],
+            vectors,
+            missed,
+            seen,
+            expected
+            ));
+    end
+    $display(
+        "   %0d vectors, %0d one-vector groups followed at once by the same context, %0d missed frames",
+        issues[0], seen, missed);
+    end_test("bubble_same_context");
+  endtask
+
+  // Four backlogged contexts weighted 8:4:2:2
+  task automatic test_fairness(int kind, output real worst_pp, output real worst_rel);
+    real expected[N];
+    real min_share[N];
+    real max_share[N];
+    int windows;
+    int total_weight;
+    int start_frame;
+    int bubbles;
+    begin_test($sformatf(
+               "fairness 8:4:2:2, block lengths %0s multiples of 16", kind == 0 ? "all" : "never"));
+    setup_defaults();
+    for (int c = 0; c < 4; c++) begin
+      define_blocks(c, MAX_BLOCKS, kind, 0, 1'b0);
+    end
+    weight[0] = 5'd8;
+    weight[1] = 5'd4;
+    weight[2] = 5'd2;
+    weight[3] = 5'd2;
+    total_weight = 16;
+    global_reset();
+    for (int c = 0; c < 4; c++) begin
+      enable(c);
+    end
+    run_cycles(24 * WINDOW_CYCLES);
+    for (int c = 0; c < N; c++) begin
+      expected[c] = c < 4 ? real'(weight[c]) / real'(total_weight) : 0.0;
+    end
+    // Measure once every context has had its first block loaded
+    start_frame = 2000;
+    window_shares(start_frame, expected, 4, worst_pp, worst_rel, min_share, max_share, windows);
+    bubbles = bubbles_between(start_frame, frame_log.size());
+    for (int c = 0; c < 4; c++) begin
+      $display("   context %0d weight %0d: share %5.2f%% to %5.2f%% (target %5.2f%%)", c,
+               weight[c], 100.0 * min_share[c], 100.0 * max_share[c], 100.0 * expected[c]);
+    end
+    $display("   %0d sliding windows of %0d cycles, %0d idle frames of %0d, %0d missed", windows,
+             WINDOW_CYCLES, bubbles, frame_log.size() - start_frame, missed);
+    $display("   worst deviation %4.2f percentage points, %4.1f%% of the share", worst_pp,
+             100.0 * worst_rel);
+    if (windows < 20 * WINDOW_FRAMES) begin
+      error("fairness run too short");
+    end
+    if (worst_pp > 3.0) begin
+      error($sformatf("slot share off by %4.2f percentage points", worst_pp));
+    end
+    end_test("fairness");
+  endtask
+
+  // One context committed to 25% while every other context floods
+  task automatic test_commit(output real min_window, output real long_share);
+    real expected  [N];
+    real min_share [N];
+    real max_share [N];
+    real worst_pp;
+    real worst_rel;
+    int  windows;
+    int  first;
+    int  count;
+    int  short_by;
+    begin_test($sformatf("context 0 committed to 25%% against %0d flooding contexts", N - 1));
+    setup_defaults();
+    for (int c = 0; c < N; c++) begin
+      define_blocks(c, MAX_BLOCKS, 1, 0, 1'b0);
+    end
+    rate[0] = 8'd64;
+    global_reset();
+    for (int c = 0; c < N; c++) begin
+      enable(c);
+    end
+    run_cycles(14 * WINDOW_CYCLES);
+
+    // At least a quarter of the slots since its first vector, at every frame
+    first = -1;
+    count = 0;
+    short_by = 0;
+    for (int f = 0; f < frame_log.size(); f++) begin
+      if (first < 0 && frame_log[f] == 0) begin
+        first = f;
+      end
+      if (first >= 0) begin
+        if (frame_log[f] == 0) begin
+          count++;
+        end
+        if (4 * count < f - first + 1 && (f - first + 1) - 4 * count > short_by) begin
+          short_by = (f - first + 1) - 4 * count;
+        end
+      end
+    end
+    long_share = real'(count) / real'(frame_log.size() - first);
+    for (int c = 0; c < N; c++) begin
+      expected[c] = 0.25;
+    end
+    window_shares(first, expected, 1, worst_pp, worst_rel, min_share, max_share, windows);
+    min_window = min_share[0];
+    $display("   share since its first vector %5.2f%%, over %0d windows %5.2f%% to %5.2f%%",
+             100.0 * long_share, windows, 100.0 * min_share[0], 100.0 * max_share[0]);
+    if (short_by > 0) begin
+      error($sformatf("committed context fell %0d slots behind 25%%", short_by));
+    end
+    end_test("commit");
+  endtask
+
+  // A ceiling of 12.5% on a context that would otherwise win most slots
+  task automatic test_ceiling();
+    int count;
+    int over;
+    int first;
+    begin_test("context 0 weight 16 with a 12.5% ceiling");
+    setup_defaults();
+    check_missed = 1'b0;
+    for (int c = 0; c < 4; c++) begin
+      define_blocks(c, MAX_BLOCKS, 1, 0, 1'b0);
+    end
+    weight[0] = 5'd16;
+    ceil_share[0] = 8'd32;
+    global_reset();
+    for (int c = 0; c < 4; c++) begin
+      enable(c);
+    end
+    run_cycles(6 * WINDOW_CYCLES);
+    // Never more than the ceiling plus the two-group burst and one group
+    count = 0;
+    over  = 0;
+    first = -1;
+    for (int f = 0; f < frame_log.size(); f++) begin
+      if (frame_log[f] == 0) begin
+        count++;
+        if (first < 0) begin
+          first = f;
+        end
+      end
+      if (first >= 0 && 8 * count > (f - first + 1) + 8 * 3 * GROUP_MAX) begin
+        over++;
+      end
+    end
+    $display("   share %5.2f%%, idle frames %0d of %0d", 100.0 * count / (frame_log.size() - first),
+             bubbles_between(first, frame_log.size()), frame_log.size() - first);
+    if (over > 0 || 100.0 * count / (frame_log.size() - first) < 11.5) begin
+      error($sformatf("ceiling not kept (%0d frames over)", over));
+    end
+    end_test("ceiling");
+  endtask
+
+  // Egress space limits and group words over every mode
+  task automatic test_egress();
+    int want[N];
+    begin_test("egress words over mixed modes with tight space");
+    setup_defaults();
+    cfg_egr_latency = 300;
+    for (int c = 0; c < N; c++) begin
+      define_blocks(c, 60, 2, 0, 1'b1);
+      for (int n = 0; n < 60; n++) begin
+        blk_ing_len[c][n]  = int'(rand_range(1, 60));
+        blk_desc_len[c][n] = blk_ing_len[c][n];
+      end
+      cfg_egr_cap[c] = 48 + 16 * (c % 2);
+    end
+    cfg_qr_min = 30;
+    cfg_qr_max = 80;
+    cfg_drain_min = 40;
+    cfg_drain_max = 80;
+    global_reset();
+    for (int c = 0; c < N; c++) begin
+      enable(c);
+    end
+    for (int c = 0; c < N; c++) begin
+      want[c] = 0;
+      for (int n = 0; n < 60; n++) begin
+        want[c] += blk_ing_len[c][n];
+      end
+    end
+    for (int t = 0; t < 400; t++) begin
+      bit done;
+      done = 1'b1;
+      for (int c = 0; c < N; c++) begin
+        done = done && issues[c] == want[c];
+      end
+      if (done) begin
+        break;
+      end
+      run_cycles(1000);
+    end
+    for (int c = 0; c < N; c++) begin
+      if (issues[c] != want[c]) begin
+        error($sformatf("context %0d issued %0d of %0d vectors", c, issues[c], want[c]));
+      end
+    end
+    $display("   %0d cycles, %0d missed frames", cycle, missed);
+    end_test("egress");
+  endtask
+
+  // Length mismatches: a stream block longer than its descriptor, then after
+  // a context reset a block that ends short
+  task automatic test_length();
+    int lens_ing [5] = '{40, 50, 17, 16, 30};
+    int lens_desc[5] = '{40, 40, 16, 17, 40};
+    begin_test("block length checks");
+    setup_defaults();
+    check_missed = 1'b0;
+    cfg_qr_min = 30;
+    cfg_qr_max = 60;
+    cfg_drain_min = 30;
+    cfg_drain_max = 60;
+    define_blocks(1, 30, 1, 0, 1'b1);
+    define_blocks(0, 2, 2, 0, 1'b1);
+    blk_ing_len[0][0]  = lens_ing[0];
+    blk_desc_len[0][0] = lens_desc[0];
+    blk_ing_len[0][1]  = lens_ing[1];
+    blk_desc_len[0][1] = lens_desc[1];
+    global_reset();
+    enable(0);
+    enable(1);
+    run_cycles(3000);
+    if (faults[0] != 1 || blk_issued[0][1] != 32 || st[0] != CTX_FAULTED) begin
+      error($sformatf(
+            "overrun: %0d faults, %0d vectors of block 1 issued", faults[0], blk_issued[0][1]));
+    end
+
+    // Reset, then a 17-vector stream block against 16 in the descriptor
+    req_reset[0] = 1'b1;
+    run_cycles(20);
+    wait_disabled(0, 4000);
+    if (st[0] != CTX_DISABLED) begin
+      error("context 0 did not finish its reset");
+    end
+    blocks_defined[0] = 1;
+    blk_ing_len[0][0] = lens_ing[2];
+    blk_desc_len[0][0] = lens_desc[2];
+    faults[0] = 0;
+    enable(0);
+    run_cycles(1500);
+    if (faults[0] != 1 || blk_issued[0][0] != 16) begin
+      error($sformatf("overrun by one: %0d faults, %0d vectors issued", faults[0], blk_issued[0][0]
+            ));
+    end
+
+    // Blocks that end short of the descriptor
+    for (int k = 3; k < 5; k++) begin
+      req_reset[0] = 1'b1;
+      run_cycles(20);
+      wait_disabled(0, 4000);
+      blocks_defined[0] = 1;
+      blk_ing_len[0][0] = lens_ing[k];
+      blk_desc_len[0][0] = lens_desc[k];
+      faults[0] = 0;
+      enable(0);
+      run_cycles(1500);
+      if (faults[0] != 1 || blk_issued[0][0] != ((lens_ing[k] - 1) / 16) * 16) begin
+        error($sformatf(
+              "short block %0d/%0d: %0d faults, %0d vectors issued",
+              lens_ing[k],
+              lens_desc[k],
+              faults[0],
+              blk_issued[0][0]
+              ));
+      end
+    end
+    if (faults[1] != 0) begin
+      error("context 1 faulted");
+    end
+    end_test("length");
+  endtask
+
+  // Context reset in mid-traffic and a drain: the other contexts go on, and
+  // the reset context starts over from block 0
+  task automatic test_reset_drain();
+    int count_before;
+    begin_test("context reset and drain while others run");
+    setup_defaults();
+    check_missed = 1'b0;
+    for (int c = 0; c < N; c++) begin
+      define_blocks(c, MAX_BLOCKS, 1, 0, 1'b1);
+    end
+    cfg_qr_min = 60;
+    cfg_qr_max = 200;
+    global_reset();
+    for (int c = 0; c < N; c++) begin
+      enable(c);
+    end
+    run_cycles(6000);
+    for (int r = 0; r < 6; r++) begin
+      int c;
+      c = r % N;
+      count_before = issues[(c+1)%N];
+      req_reset[c] = 1'b1;
+      run_cycles(int'(rand_range(100, 400)));
+      wait_disabled(c, 4000);
+      if (st[c] != CTX_DISABLED) begin
+        error($sformatf("context %0d still %s after its reset", c, st[c].name()));
+      end
+      enable(c);
+      run_cycles(int'(rand_range(2000, 4000)));
+      if (issues[(c+1)%N] == count_before) begin
+        error($sformatf("context %0d stalled during a reset of context %0d", (c + 1) % N, c));
+      end
+    end
+    req_drain[1%N] = 1'b1;
+    count_before   = grants[1%N];
+    run_cycles(4000);
+    if (grants[1%N] != count_before) begin
+      error("grant to a draining context");
+    end
+    end_test("reset_drain");
+  endtask
+
+  // QR engine as the bottleneck: short blocks and long QR jobs, so the
+  // engine time follows the weights 8:4:2:2
+  task automatic test_qr_share(output real worst_pp);
+    longint total;
+    begin_test("QR engine shares 8:4:2:2 with 16-vector blocks");
+    setup_defaults();
+    cfg_qr_min = 300;
+    cfg_qr_max = 384;
+    cfg_fetch_min = 20;
+    cfg_fetch_max = 60;
+    cfg_drain_min = 100;
+    cfg_drain_max = 200;
+    for (int c = 0; c < 4; c++) begin
+      define_blocks(c, MAX_BLOCKS, 2, 16, 1'b0);
+    end
+    weight[0] = 5'd8;
+    weight[1] = 5'd4;
+    weight[2] = 5'd2;
+    weight[3] = 5'd2;
+    global_reset();
+    for (int c = 0; c < 4; c++) begin
+      enable(c);
+    end
+    run_cycles(8 * WINDOW_CYCLES);
+    total = 0;
+    for (int c = 0; c < 4; c++) begin
+      total += qr_cycles[c];
+    end
+    worst_pp = 0.0;
+    for (int c = 0; c < 4; c++) begin
+      real share;
+      real dev;
+      share = real'(qr_cycles[c]) / real'(total);
+      dev   = share - real'(weight[c]) / 16.0;
+      dev   = dev < 0.0 ? -dev : dev;
+      if (100.0 * dev > worst_pp) begin
+        worst_pp = 100.0 * dev;
+      end
+      $display("   context %0d weight %0d: %5.2f%% of %0d QR cycles", c, weight[c], 100.0 * share,
+               total);
+    end
+    if (worst_pp > 3.0) begin
+      error($sformatf("QR share off by %4.2f percentage points", worst_pp));
+    end
+    end_test("qr_share");
+  endtask
+
+  real qr_pp;
+  real fair_pp[2];
+  real fair_rel[2];
+  real commit_min;
+  real commit_share;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", rng_state)) begin
+      rng_state = 64'd1;
+    end
+    rng_state = rng_state ^ 64'h9e3779b97f4a7c15;
+    errors = 0;
+    rst_n = 1'b0;
+    cycle = 0;
+    setup_defaults();
+    test_bubble_contexts();
+    test_bubble_same_context(1'b0);
+    test_bubble_same_context(1'b1);
+    test_egress();
+    test_length();
+    test_reset_drain();
+    test_fairness(0, fair_pp[0], fair_rel[0]);
+    test_fairness(1, fair_pp[1], fair_rel[1]);
+    test_commit(commit_min, commit_share);
+    test_ceiling();
+    test_qr_share(qr_pp);
+    $display(
+        "fairness worst deviation: %4.2f / %4.2f percentage points, %4.1f%% / %4.1f%% of the share",
+        fair_pp[0], fair_pp[1], 100.0 * fair_rel[0], 100.0 * fair_rel[1]);
+    $display("committed share: %5.2f%% overall, %5.2f%% in the worst window", 100.0 * commit_share,
+             100.0 * commit_min);
+    $display("QR engine worst deviation over the run: %4.2f percentage points", qr_pp);
+    if (errors != 0) begin
+      $fatal(1, "FAIL: %0d errors", errors);
+    end
+    $display("PASS");
+    $finish;
+  end
+
+endmodule
