@@ -124,8 +124,9 @@ module jmd_ctx
       if (state_r[c] == CTX_RESETTING) begin
         work_done[c] = idle && !i_busy_jobq[c];
       end else begin
-        work_done[c] = idle && (i_bank_info[c][0].state == BANK_FREE)
-            && (i_bank_info[c][1].state == BANK_FREE);
+        // A drain ends only once the last LLR beat has left
+        work_done[c] = idle && !i_busy_jobq[c] && !i_busy_egress[c]
+            && (i_bank_info[c][0].state == BANK_FREE) && (i_bank_info[c][1].state == BANK_FREE);
       end
     end
   end

@@ -401,7 +401,9 @@ module jmd_jobq_ctx
   assign o_job.bank = slot_seq_r[head_r][0];
   assign o_job.mode = slot_mode_r[head_r];
   assign o_job_len = slot_len_r[head_r];
-  assign o_hold = o_job_valid || buf_state_r == BUF_HELD;
+  // A draining context never gets its offered job granted, so the offer alone
+  // must not hold up the drain.
+  assign o_hold = (o_job_valid && i_state != CTX_DRAINING) || buf_state_r == BUF_HELD;
 
 `ifndef SYNTHESIS
   a_grant_offered :
