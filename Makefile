@@ -23,9 +23,9 @@ SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED)
 
 # Tests run by `make test`, each through its own test-<name> target
 UNIT_TESTS := common common-macro chst rot soft pool axi csr sched ctx
-# C++ harness hook: a fragment dv/harness/*.mk adds names to HARNESS_TESTS and a test-<name> rule for each
+# C++ testbenches: a fragment dv/harness/*.mk or dv/unit/*/*.mk adds names to HARNESS_TESTS and a test-<name> rule for each
 HARNESS_TESTS :=
-include $(wildcard dv/harness/*.mk)
+include $(wildcard dv/harness/*.mk dv/unit/*/*.mk syn/stage/stage.mk)
 TESTS := model $(UNIT_TESTS) $(HARNESS_TESTS)
 
 require = command -v $(1) > /dev/null || { echo "error: $(1) not found on PATH" >&2; exit 1; }
