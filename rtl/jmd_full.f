@@ -1,0 +1,1 @@
+-f rtl/jmd_units.f

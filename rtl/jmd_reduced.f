@@ -1,0 +1,2 @@
++define+JMD_REDUCED
+-f rtl/jmd_units.f

@@ -1,0 +1,178 @@
+// One multiplier lane of the QR engine: four real 18 x 20 multipliers.
+//
+// The operands arrive already steered for the operation. Stage 1 registers
+// them, stage 2 multiplies, stage 3 forms the two complex sums (or squared
+// magnitudes), and the outputs are taken from whichever stage the operation
+// needs: rounded single products after stage 2 (q and R' scaling), the
+// updated working entry after stage 3, and the per-lane norm part in stage 4.
+module jmd_sqrd_lane #(
+    parameter  int X_W    = 18,
+    parameter  int Y_W    = 20,
+    parameter  int A_W    = 18,
+    parameter  int SUM_W  = 40,
+    parameter  int OP_W   = 3,
+    localparam int PROD_W = X_W + Y_W
+) (
+    input  logic                    i_clk,
+    // operands, issue cycle
+    input  logic        [ OP_W-1:0] i_op,
+    input  logic signed [  X_W-1:0] i_x        [4],
+    input  logic signed [  Y_W-1:0] i_y        [4],
+    input  logic signed [  A_W-1:0] i_a_re,
+    input  logic signed [  A_W-1:0] i_a_im,
+    input  logic        [      2:0] i_shift,
+    // two cycles after issue
+    output logic signed [  A_W-1:0] o_rnd      [4],
+    // three cycles after issue
+    output logic signed [SUM_W-1:0] o_sum_re,
+    output logic signed [SUM_W-1:0] o_sum_im,
+    output logic signed [  A_W-1:0] o_upd_re,
+    output logic signed [  A_W-1:0] o_upd_im,
+    // four cycles after issue
+    output logic signed [SUM_W-1:0] o_norm_part
+);
+
+  // Operation codes, shared with jmd_sqrd_ctrl and jmd_sqrd_dp
+  localparam logic [OP_W-1:0] OP_R = 3'd0;
+  localparam logic [OP_W-1:0] OP_U = 3'd1;
+  localparam logic [OP_W-1:0] OP_Q = 3'd3;
+
+  localparam int Q_SAT_W = jmd_pkg::Q_W;
+  localparam int S_SAT_W = jmd_pkg::R_W;
+  localparam int UPD_SHIFT = jmd_pkg::Q_FRAC - 1;
+
+  // Operand registers
+  logic signed [ X_W-1:0] x_r      [4];
+  logic signed [ Y_W-1:0] y_r      [4];
+  logic        [OP_W-1:0] op1_r;
+  logic signed [ A_W-1:0] a1_re_r;
+  logic signed [ A_W-1:0] a1_im_r;
+  logic        [     2:0] shift1_r;
+
+  always_ff @(posedge i_clk) begin
+    x_r      <= i_x;
+    y_r      <= i_y;
+    op1_r    <= i_op;
+    a1_re_r  <= i_a_re;
+    a1_im_r  <= i_a_im;
+    shift1_r <= i_shift;
+  end
+
+  // Products
+  logic signed [PROD_W-1:0] prod_r   [4];
+  logic        [  OP_W-1:0] op2_r;
+  logic signed [   A_W-1:0] a2_re_r;
+  logic signed [   A_W-1:0] a2_im_r;
+  logic        [       2:0] shift2_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int m = 0; m < 4; m++) begin
+      prod_r[m] <= x_r[m] * y_r[m];
+    end
+    op2_r    <= op1_r;
+    a2_re_r  <= a1_re_r;
+    a2_im_r  <= a1_im_r;
+    shift2_r <= shift1_r;
+  end
+
+  // Rounded single products: SAT(RND(p, 20 - 4 j), 16 for q or 18 for R'),
+  // j from i_shift. We shift first and round with an increment, and the
+  // saturation bounds are tested on the shifted value so they run beside the
+  // increment.
+  for (genvar m = 0; m < 4; m++) begin : g_rnd
+    logic signed [PROD_W-1:0] shifted;
+    logic signed [   A_W+1:0] low;
+    logic                     pos_sat;
+    logic                     neg_sat;
+    logic signed [   A_W-1:0] sat_max;
+
+    always_comb begin
+      case (shift2_r)
+        3'd0:    shifted = prod_r[m] >>> 19;
+        3'd1:    shifted = prod_r[m] >>> 15;
+        3'd2:    shifted = prod_r[m] >>> 11;
+        3'd3:    shifted = prod_r[m] >>> 7;
+        default: shifted = prod_r[m] >>> 3;
+      endcase
+    end
+
+    assign low = shifted[A_W+1:0];
+
+    always_comb begin
+      if (op2_r == OP_Q) begin
+        pos_sat = shifted >= PROD_W'((1 << Q_SAT_W) - 1);
+        neg_sat = shifted <= -PROD_W'(1 << Q_SAT_W);
+        sat_max = A_W'((1 << (Q_SAT_W - 1)) - 1);
+      end else begin
+        pos_sat = shifted >= PROD_W'((1 << S_SAT_W) - 1);
+        neg_sat = shifted <= -PROD_W'(1 << S_SAT_W);
+        sat_max = A_W'((1 << (S_SAT_W - 1)) - 1);
+      end
+      if (pos_sat) begin
+        o_rnd[m] = sat_max;
+      end else if (neg_sat) begin
+        o_rnd[m] = -sat_max;
+      end else begin
+        o_rnd[m] = A_W'((low + (A_W + 2)'(1)) >>> 1);
+      end
+    end
+  end
+
+  // Complex sums. A subtraction is an addition of the complement with a
+  // carry in, which we feed through an extra low bit so each sum stays one
+  // adder.
+  logic                     sub_re;
+  logic                     sub_im;
+  logic signed [ SUM_W-1:0] sum_re_r;
+  logic signed [ SUM_W-1:0] sum_im_r;
+  logic signed [PROD_W-1:0] addend_re;
+  logic signed [PROD_W-1:0] addend_im;
+  logic signed [   A_W-1:0] a3_re_r;
+  logic signed [   A_W-1:0] a3_im_r;
+
+  assign sub_re    = op2_r == OP_U;
+  assign sub_im    = op2_r == OP_R;
+  assign addend_re = sub_re ? ~prod_r[1] : prod_r[1];
+  assign addend_im = sub_im ? ~prod_r[3] : prod_r[3];
+
+  always_ff @(posedge i_clk) begin
+    sum_re_r <= SUM_W'(({SUM_W'(prod_r[0]), 1'b1} + {SUM_W'(addend_re), sub_re}) >> 1);
+    sum_im_r <= SUM_W'(({SUM_W'(prod_r[2]), 1'b1} + {SUM_W'(addend_im), sub_im}) >> 1);
+    a3_re_r  <= a2_re_r;
+    a3_im_r  <= a2_im_r;
+  end
+
+  assign o_sum_re = sum_re_r;
+  assign o_sum_im = sum_im_r;
+
+  // Update: a - RND(s, 14) is (2a - (s >>> 13)) >>> 1, one subtraction
+  function automatic logic signed [A_W-1:0] update(input logic signed [A_W-1:0] a,
+                                                   input logic signed [SUM_W-1:0] s);
+    logic signed [SUM_W-UPD_SHIFT:0] diff;
+    logic signed [SUM_W-UPD_SHIFT:0] half;
+    logic signed [A_W-1:0] limit;
+    diff  = ((SUM_W - UPD_SHIFT + 1)'(a) <<< 1) - (SUM_W - UPD_SHIFT + 1)'(s >>> UPD_SHIFT);
+    half  = diff >>> 1;
+    limit = A_W'((1 << (A_W - 1)) - 1);
+    if (half > (SUM_W - UPD_SHIFT + 1)'(limit)) begin
+      return limit;
+    end else if (half < -(SUM_W - UPD_SHIFT + 1)'(limit)) begin
+      return -limit;
+    end else begin
+      return half[A_W-1:0];
+    end
+  endfunction
+
+  assign o_upd_re = update(a3_re_r, sum_re_r);
+  assign o_upd_im = update(a3_im_r, sum_im_r);
+
+  // Norm part
+  logic signed [SUM_W-1:0] norm_part_r;
+
+  always_ff @(posedge i_clk) begin
+    norm_part_r <= sum_re_r + sum_im_r;
+  end
+
+  assign o_norm_part = norm_part_r;
+
+endmodule
