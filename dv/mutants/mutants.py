@@ -23,15 +23,17 @@ CONTROL = {
 
 # The test that runs each unit
 TESTS = {
-    "jmd_csr": "csr", "jmd_csr_axil": "csr", "jmd_ctx": "ctx", "jmd_jobq": "top-multi",
-    "jmd_jobq_ctx": "top-multi", "jmd_axi_rd": "axi", "jmd_sched": "sched",
+    "jmd_csr": "csr", "jmd_csr_axil": "csr", "jmd_ctx": "ctx", "jmd_jobq": "axi",
+    "jmd_jobq_ctx": "axi", "jmd_axi_rd": "axi", "jmd_sched": "sched",
     "jmd_sched_share": "sched", "jmd_ingress": "pool", "jmd_ingress_rx": "pool",
     "jmd_ingress_credit": "pool", "jmd_egress": "pool", "jmd_egress_pack": "pool",
     "jmd_egress_out": "pool", "jmd_page_pool": "pool", "jmd_chst": "chst",
     "jmd_chst_bank": "chst", "jmd_rot": "rot", "jmd_soft": "soft", "jmd_lvl": "lvl",
     "jmd_bmrg": "bmrg", "jmd_bitonic_merge": "bmrg", "jmd_merge_cell": "bmrg",
     "jmd_level": "lvl", "jmd_fifo": "common", "jmd_rr_arb": "common", "jmd_cmul": "common",
-    "jmd_ram_sp": "common", "jmd_ram_1r1w": "common",
+    "jmd_ram_sp": "common", "jmd_ram_1r1w": "common", "jmd_sqrd": "sqrd", "jmd_sqrd_ctrl": "sqrd",
+    "jmd_sqrd_dp": "sqrd", "jmd_sqrd_lane": "sqrd", "jmd_sqrd_scalar": "sqrd", "jmd_sqrd_tree": "sqrd",
+    "jmd_sqrd_wb": "sqrd", "jmd_rsqrt": "sqrd",
 }
 
 # Fixed operator list, tried in this order on a drawn line
@@ -49,7 +51,9 @@ OPERATORS = [
     ("not-drop", r"!(?=[a-z_(])", ""),
 ]
 
-SKIP = re.compile(r"^\s*(//|input|output|logic|localparam|parameter|typedef|import|module|end|`)")
+# Declarations, loop headers, reset branches and elaboration checks are not drawn
+SKIP = re.compile(r"^\s*(?://|input|output|logic|localparam|parameter|typedef|import|module|end|`|for\s*\()"
+                  r"|i_rst_n|_W\s*!=|%")
 
 
 def candidates(path):
@@ -59,7 +63,7 @@ def candidates(path):
         for number, text in enumerate(handle, 1):
             if "`ifndef SYNTHESIS" in text:
                 break
-            if SKIP.match(text) or "assert" in text or "$" in text:
+            if SKIP.search(text) or "assert" in text or "$" in text:
                 continue
             if any(re.search(pattern, text) for _, pattern, _ in OPERATORS):
                 rows.append((number, text.rstrip("\n")))
