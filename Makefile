@@ -31,7 +31,7 @@ TESTS := model $(UNIT_TESTS) $(HARNESS_TESTS)
 require = command -v $(1) > /dev/null || { echo "error: $(1) not found on PATH" >&2; exit 1; }
 require_file = test -f $(1) || { echo "error: $(1) missing" >&2; exit 1; }
 
-.PHONY: all lint elab test accuracy clean FORCE
+.PHONY: all lint elab test accuracy mutants clean FORCE
 
 all: lint test elab
 
@@ -97,6 +97,11 @@ test-model: $(BUILD)/model/test_model $(BUILD)/model/jmd_modeltool FORCE
 
 accuracy: $(BUILD)/model/accuracy FORCE
 	$(BUILD)/model/accuracy
+
+# Deliberate one-line test bugs, each applied to a copy of the tree
+mutants: FORCE
+	@$(call require,python3)
+	python3 dv/mutants/mutants.py run --build $(abspath $(BUILD))
 
 # Same testbench with the RAM wrappers mapped onto the macro models
 test-common-macro: FORCE
