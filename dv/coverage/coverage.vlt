@@ -1,0 +1,5 @@
+`verilator_config
+
+// The cover-point module reads a few fields of wide structs and lives in cover_points.sv
+lint_off -rule UNUSEDSIGNAL -file "*dv/coverage/cover_points.sv"
+lint_off -rule DECLFILENAME -file "*dv/coverage/cover_points.sv"

@@ -1,0 +1,130 @@
+// Top-level environment: models, traffic generation and context bookkeeping
+#pragma once
+#include <cstdint>
+#include <functional>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "jmd_model.h"
+#include "tb_axil.h"
+#include "tb_channelizer.h"
+#include "tb_decoder.h"
+#include "tb_env.h"
+#include "tb_estimator.h"
+#include "tb_memory.h"
+#include "tb_regs.h"
+#include "tb_scoreboard.h"
+
+namespace tb {
+
+// How a block's channel and samples are drawn
+struct Channel {
+  double snr_db = 15.0;     // per feed, at the transmitted symbol energy
+  double h_rms = 1.0;       // rms of an H entry, 1.0 being 2048 LSBs
+  bool noiseless = false;   // no noise is added to the samples
+  int nv_override = -1;     // noise variance written to memory instead of the true one
+};
+
+struct Block {
+  long id = 0;
+  int ctx = 0;
+  int desc = 0;
+  jmd::Mode mode;
+  int len = 0;
+  uint32_t nv = 0;
+  std::vector<std::vector<jmd::Cplx>> h;     // [feed][stream]
+  std::vector<std::vector<jmd::Cplx>> y;     // [vector][feed], NR_MAX feeds
+  std::vector<std::vector<uint8_t>> bits;    // [vector][LLR index] transmitted bit
+  jmd::QrResult qr;
+  uint64_t channel_addr = 0;
+};
+
+// Replaces the model's LLRs of one vector as the scoreboard's expectation
+using ExpectFn = std::function<std::vector<int8_t>(const Block &, const std::vector<jmd::Cplx> &y)>;
+
+struct CtxSetup {
+  jmd::Mode mode;
+  int ring_log2 = 4;
+  int axi_limit = 2;
+  int weight = 1;
+  int smp_ceil = -1;  // default when negative
+  uint32_t event_en = 0x1F;
+};
+
+class Harness {
+ public:
+  Harness(Device &device, const std::string &test, uint64_t seed, const jmd::Build &build);
+
+  Env env;
+  jmd::Build build;
+  int num_ctx;
+  AxiLite regs;
+  Memory memory;
+  Channelizer chan;
+  Scoreboard sb;
+  Decoders dec;
+  Estimator est;
+  ExpectFn expect_fn;
+
+  // Global reset and the checks of the identification registers
+  void start();
+
+  // Context registers while disabled, then ENABLE
+  void setup(int ctx, const CtxSetup &s);
+  void enable(int ctx);
+  uint32_t cfg_word(const jmd::Mode &m) const;
+  // The mode bound to the context's next descriptor
+  const jmd::Mode &mode(int ctx) const { return ctx_[ctx].mode; }
+  // Commit from the shadow; returns the EVENT bits CFG_ERR and CFG_BUSY it raised.
+  // Waits until every queued descriptor has been doorbelled, so that the commit
+  // binds to the next one the harness posts.
+  uint32_t commit(int ctx, const jmd::Mode &m);
+
+  // Generates a block, queues its descriptor, channel and samples, and expects its LLRs
+  Block &send(int ctx, int len, const Channel &ch = Channel{});
+  Block &block(long id) { return blocks_.at(id); }
+
+  // Runs until every expected block has left
+  void wait_done(long limit, const std::string &what = "every block to leave");
+
+  // Context reset or drain, waiting for completion (abort, clear and DISABLED)
+  void reset_ctx(int ctx, bool lose_blocks);
+  void drain_ctx(int ctx);
+  void wait_state(int ctx, int state, long limit);
+
+  // Register checks
+  void expect_reg(uint32_t addr, uint32_t value, const std::string &name);
+  void check_stats(int ctx, long vectors, long blocks, long qr, long drop, long proto);
+  // Clean end of a run: everything delivered, counters agree, no fault, no event
+  void finish_clean(const std::vector<int> &ctxs);
+
+  void info(const std::string &text) const;
+  // Per-context state of the models, for a hang report
+  std::string describe() const;
+
+  // Statistics the harness expects since the context's last STAT_CLR
+  struct Counts {
+    long vectors = 0;
+    long blocks = 0;
+  };
+  std::vector<Counts> sent_counts;
+
+  int smp_space(int ctx) const;
+
+ private:
+  struct CtxInfo {
+    jmd::Mode mode;
+    int desc = 0;
+    int smp_ceil = 0;
+  };
+  std::vector<CtxInfo> ctx_;
+  std::map<long, Block> blocks_;
+  long next_block_ = 0;
+  std::vector<uint8_t> junk_bytes(size_t n);
+};
+
+// Gray-mapped bit t (MSB first) of odd PAM symbol s
+int gray_bit(int s, int pam, int bits, int t);
+
+}  // namespace tb

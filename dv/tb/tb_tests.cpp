@@ -1,0 +1,957 @@
+// Top-level tests
+#include "tb_tests.h"
+
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+
+namespace tb {
+
+namespace {
+
+using jmd::Mode;
+
+Mode make_mode(int nr, int nt, int mod, int k, int scale = 16, int clamp = 127) {
+  Mode m;
+  m.nr = nr;
+  m.nt = nt;
+  m.mod = mod;
+  m.k = k;
+  m.llr_scale = scale;
+  m.clamp = clamp;
+  return m;
+}
+
+Mode random_mode(Harness &h) {
+  Env &e = h.env;
+  Mode m;
+  m.nr = e.uniform(4, h.build.nr_max);
+  m.nt = e.uniform(2, std::min(h.build.nt_max, m.nr));
+  m.mod = e.uniform(0, 2);
+  const int ks[3] = {4, 8, 16};
+  do m.k = ks[e.uniform(0, 2)];
+  while (m.k > h.build.k_max);
+  m.llr_scale = e.chance(0.1) ? e.uniform(0, 255) : e.uniform(4, 48);
+  m.clamp = e.chance(0.5) ? 127 : e.uniform(0, 127);
+  return m;
+}
+
+Channel random_channel(Harness &h, double snr_lo = 0, double snr_hi = 25) {
+  Channel ch;
+  ch.snr_db = snr_lo + (snr_hi - snr_lo) * std::uniform_real_distribution<double>(0, 1)(h.env.rng());
+  ch.h_rms = 0.3 + 0.9 * std::uniform_real_distribution<double>(0, 1)(h.env.rng());
+  return ch;
+}
+
+CtxSetup setup_of(const Mode &m) {
+  CtxSetup s;
+  s.mode = m;
+  return s;
+}
+
+std::string mode_text(const Mode &m) {
+  static const char *mods[3] = {"QPSK", "16QAM", "64QAM"};
+  return "Nr " + std::to_string(m.nr) + " Nt " + std::to_string(m.nt) + " " + mods[m.mod] + " K " +
+         std::to_string(m.k) + " scale " + std::to_string(m.llr_scale) + " clamp " + std::to_string(m.clamp);
+}
+
+uint32_t read_ctx(Harness &h, int ctx, uint32_t offset) { return h.regs.read(reg::ctx(ctx, offset)); }
+
+void wait_pending_clear(Harness &h, int ctx) {
+  const long start = h.env.cycle();
+  while (read_ctx(h, ctx, reg::kCfgStatus) & 1) {
+    if (h.env.cycle() - start > 100000)
+      h.env.fail("ctx=" + std::to_string(ctx) + ": CFG_STATUS.PENDING did not clear");
+    h.env.run(32);
+  }
+}
+
+void clear_stats(Harness &h, int ctx) {
+  h.regs.write(reg::ctx(ctx, reg::kStatClr), 1);
+  h.sent_counts[ctx] = Harness::Counts{};
+}
+
+// Steady-state rate from block completions: (cycles, vectors) between two completions
+struct RateWindow {
+  long cycles = 0;
+  long vectors = 0;
+  double cycles_per_vector() const { return vectors ? double(cycles) / double(vectors) : 0.0; }
+};
+
+// ---------------------------------------------------------------------------
+
+void test_smoke(Harness &h) {
+  h.start();
+  h.setup(0, setup_of(make_mode(4, 2, 0, 4)));
+  for (int len : {5, 16, 17, 3}) h.send(0, len);
+  h.finish_clean({0});
+}
+
+void test_modes(Harness &h) {
+  h.start();
+  std::vector<Mode> modes;
+  const jmd::Build &b = h.build;
+  const int kmax = b.k_max;
+  modes.push_back(make_mode(4, 2, 0, 4));
+  modes.push_back(make_mode(b.nr_max, b.nt_max, 2, kmax, 16, 127));
+  modes.push_back(make_mode(b.nr_max, b.nt_max, 0, kmax, 40, 100));
+  modes.push_back(make_mode(4, 4, 1, 8, 16, 60));
+  modes.push_back(make_mode(b.nr_max, 2, 2, 4, 0, 127));
+  modes.push_back(make_mode(5, 3, 1, kmax, 255, 5));
+  modes.push_back(make_mode(b.nt_max, b.nt_max, 2, 8, 12, 127));
+  const int random_count = b.num_ctx == 16 ? 17 : 9;
+  for (int i = 0; i < random_count; i++) modes.push_back(random_mode(h));
+
+  std::vector<bool> used(h.num_ctx, false);
+  std::vector<int> ctxs;
+  for (size_t i = 0; i < modes.size(); i++) {
+    const int c = int(i % h.num_ctx);
+    const Mode &m = modes[i];
+    h.info("mode " + std::to_string(i) + " on context " + std::to_string(c) + ": " + mode_text(m));
+    if (!used[c]) {
+      h.setup(c, setup_of(m));
+      used[c] = true;
+      ctxs.push_back(c);
+    } else {
+      wait_pending_clear(h, c);
+      const uint32_t evt = h.commit(c, m);
+      if (evt) h.env.fail("ctx=" + std::to_string(c) + ": valid commit rejected, EVENT " + hex(evt));
+    }
+    const int blocks = h.env.uniform(2, 3);
+    for (int k = 0; k < blocks; k++) h.send(c, h.env.uniform(1, 40), random_channel(h));
+    h.wait_done(200000);
+  }
+  h.finish_clean(ctxs);
+}
+
+// Max-log LLRs over all 16 hypotheses of Nt 2 QPSK with the specified integer metric
+std::vector<int8_t> exhaustive_llrs(const jmd::Build &b, const Block &blk, const std::vector<jmd::Cplx> &y) {
+  auto rnd = [](int64_t x, int s) { return s == 0 ? x : (x + (int64_t(1) << (s - 1))) >> s; };
+  auto sat = [](int64_t x, int w) {
+    const int64_t lim = (int64_t(1) << (w - 1)) - 1;
+    return std::clamp(x, -lim, lim);
+  };
+  auto satu = [](int64_t x, int w) { return std::clamp<int64_t>(x, 0, (int64_t(1) << w) - 1); };
+
+  const jmd::QrResult &qr = blk.qr;
+  const std::vector<int64_t> z = jmd::rotate(b, qr, y);
+  int64_t metric[16];
+  for (int hyp = 0; hyp < 16; hyp++) {
+    int s[4];
+    for (int l = 0; l < 4; l++) s[l] = (hyp >> l) & 1 ? 1 : -1;
+    int64_t m = 0;
+    for (int r = 3; r >= 0; r--) {
+      int64_t acc = z[r];
+      for (int j = r + 1; j < 4; j++) acc -= qr.u[r][j] * s[j];
+      const int64_t e = sat(acc, 18) - s[r] * qr.u[r][r];
+      m = satu(m + satu(rnd(e * e, 6), 22), 22);
+    }
+    metric[hyp] = m;
+  }
+  int best = 0;
+  for (int hyp = 1; hyp < 16; hyp++)
+    if (metric[hyp] < metric[best]) best = hyp;
+
+  // QPSK: the one bit of a level is 1 for s = +1
+  std::vector<int8_t> llr(4, 0);
+  for (int l = 0; l < 4; l++) {
+    const int bit0 = (best >> l) & 1;
+    int64_t dc = -1;
+    for (int hyp = 0; hyp < 16; hyp++)
+      if (((hyp >> l) & 1) != bit0 && (dc < 0 || metric[hyp] < dc)) dc = metric[hyp];
+    const int64_t mag = std::min<int64_t>(rnd((dc - metric[best]) * int64_t(qr.scale_m), qr.scale_s), 127);
+    const int user = qr.perm[l / 2];
+    llr[user * 2 + (l % 2)] = int8_t(bit0 ? -mag : mag);
+  }
+  return llr;
+}
+
+void test_exhaustive(Harness &h) {
+  if (h.build.k_max < 16) h.env.fail("exhaustive needs K 16, which this build does not have");
+  long model_mismatch = 0;
+  long vectors = 0;
+  long decision_errors = 0;
+  h.expect_fn = [&](const Block &blk, const std::vector<jmd::Cplx> &y) {
+    const std::vector<int8_t> ex = exhaustive_llrs(h.build, blk, y);
+    if (jmd::detect(h.build, blk.mode, blk.qr, y) != ex) model_mismatch++;
+    vectors++;
+    return ex;
+  };
+  h.start();
+  const int nrs[4] = {4, 6, 9, h.build.nr_max};
+  for (int i = 0; i < 4; i++) {
+    const Mode m = make_mode(nrs[i], 2, 0, 16, h.env.uniform(8, 40), 127);
+    h.info("exhaustive: " + mode_text(m));
+    if (i == 0)
+      h.setup(0, setup_of(m));
+    else if (h.commit(0, m))
+      h.env.fail("ctx=0: valid commit rejected");
+    for (int k = 0; k < 4; k++) {
+      Block &blk = h.send(0, h.env.uniform(8, 40), random_channel(h, -6, 12));
+      for (int v = 0; v < blk.len; v++) {
+        const std::vector<jmd::Cplx> y(blk.y[v].begin(), blk.y[v].begin() + h.build.nr_max);
+        const std::vector<int8_t> ex = exhaustive_llrs(h.build, blk, y);
+        for (size_t n = 0; n < ex.size(); n++)
+          if (ex[n] != 0 && (ex[n] < 0) != (blk.bits[v][n] == 1)) decision_errors++;
+      }
+    }
+    h.wait_done(200000);
+  }
+  h.finish_clean({0});
+  h.info("exhaustive: " + std::to_string(vectors) + " vectors, " + std::to_string(decision_errors) +
+         " bit decisions differ from the transmitted bits (noise)");
+  if (model_mismatch)
+    h.env.fail("the bit-exact model's LLRs differ from the exhaustive max-log on " +
+               std::to_string(model_mismatch) + " of " + std::to_string(vectors) + " vectors");
+}
+
+void test_noiseless_qam(Harness &h) {
+  long wrong = 0;
+  long bits = 0;
+  std::string first;
+  h.start();
+  int round = 0;
+  for (int mod : {1, 2}) {
+    for (int i = 0; i < 4; i++, round++) {
+      Mode m;
+      m.nt = h.env.uniform(2, std::min(4, h.build.nt_max));
+      m.nr = h.env.uniform(std::min(m.nt + 2, h.build.nr_max), h.build.nr_max);
+      m.mod = mod;
+      m.k = i % 2 ? 4 : h.build.k_max;
+      m.llr_scale = 16;
+      h.info("noiseless: " + mode_text(m));
+      if (round == 0)
+        h.setup(0, setup_of(m));
+      else if (h.commit(0, m))
+        h.env.fail("ctx=0: valid commit rejected");
+      for (int k = 0; k < 2; k++) {
+        Channel ch;
+        ch.noiseless = true;
+        ch.snr_db = 45;
+        Block &blk = h.send(0, h.env.uniform(10, 40), ch);
+        // Every model decision must be the transmitted bit; the scoreboard ties the RTL to the model
+        for (int v = 0; v < blk.len; v++) {
+          const std::vector<jmd::Cplx> y(blk.y[v].begin(), blk.y[v].begin() + h.build.nr_max);
+          const std::vector<int8_t> llr = jmd::detect(h.build, blk.mode, blk.qr, y);
+          for (size_t n = 0; n < llr.size(); n++) {
+            bits++;
+            const int decided = llr[n] < 0 ? 1 : 0;
+            if (llr[n] == 0 || decided != blk.bits[v][n]) {
+              if (!wrong)
+                first = "block " + std::to_string(blk.id) + " vector " + std::to_string(v) + " LLR " +
+                        std::to_string(n) + " is " + std::to_string(llr[n]) + ", transmitted bit " +
+                        std::to_string(blk.bits[v][n]);
+              wrong++;
+            }
+          }
+        }
+      }
+      h.wait_done(200000);
+    }
+  }
+  h.finish_clean({0});
+  h.info("noiseless: " + std::to_string(bits) + " bits, " + std::to_string(wrong) + " wrong decisions");
+  if (wrong) h.env.fail("noiseless decisions differ from the transmitted bits: first at " + first);
+}
+
+void test_bank_reuse(Harness &h) {
+  h.start();
+  const int space = h.smp_space(0);
+  if (space < 440) h.env.fail("bank_reuse needs 440 vectors of sample space, the build gives " + std::to_string(space));
+  const Mode modes[2] = {make_mode(8, 4, 1, 8), make_mode(h.build.nr_max, h.build.nt_max, 0, h.build.k_max)};
+  for (int round = 0; round < 2; round++) {
+    h.info("bank_reuse: " + mode_text(modes[round]));
+    if (round == 0)
+      h.setup(0, setup_of(modes[0]));
+    else if (h.commit(0, modes[1]))
+      h.env.fail("ctx=0: valid commit rejected");
+    // Every sample is in before the first descriptor is even posted
+    h.est.hold[0] = true;
+    const long before = h.chan.sent[0];
+    for (int len : {200, 40, 200}) h.send(0, len, random_channel(h, 5, 20));
+    h.env.wait_until([&] { return h.chan.sent[0] == before + 440; }, 20000, "all 440 vectors to be accepted");
+    h.est.hold[0] = false;
+    h.wait_done(100000);
+  }
+  h.finish_clean({0});
+}
+
+void test_rate_one_ctx(Harness &h) {
+  h.start();
+  h.memory.latency_min = 20;
+  h.memory.latency_max = 60;
+  h.dec.window[0] = 4096;
+  const Mode m = make_mode(h.build.nr_max, h.build.nt_max, 0, h.build.k_max);
+  CtxSetup s = setup_of(m);
+  s.ring_log2 = 6;
+  s.axi_limit = 4;
+  h.setup(0, s);
+
+  std::vector<std::pair<long, long>> done;  // (cycle, vectors so far)
+  long vectors = 0;
+  h.sb.on_block_done = [&](const ExpectedBlock &b, long cycle) {
+    vectors += b.len;
+    done.push_back({cycle, vectors});
+  };
+
+  // 96-vector blocks: the steady state skips the first four and the last completion
+  bool ok = true;
+  std::string figures;
+  for (int len : {96, 16, 40, 200}) {
+    done.clear();
+    vectors = 0;
+    const int count = len == 96 ? 24 : len == 200 ? 8 : 20;
+    for (int i = 0; i < count; i++) h.send(0, len, random_channel(h, 5, 20));
+    h.wait_done(400000);
+    const size_t first = 4;
+    const size_t last = done.size() - 2;
+    RateWindow w;
+    w.cycles = done[last].first - done[first].first;
+    w.vectors = done[last].second - done[first].second;
+    char line[200];
+    std::snprintf(line, sizeof line,
+                  "rate: Nr %d Nt %d, %d-vector blocks: %.3f cycles per vector (%.4f vectors per cycle) "
+                  "over %ld vectors",
+                  m.nr, m.nt, len, w.cycles_per_vector(), 1.0 / w.cycles_per_vector(), w.vectors);
+    std::printf("%s\n", line);
+    if (len == 96) {
+      figures = line;
+      // One frame of slack for where the window edges fall
+      ok = w.cycles <= 4 * w.vectors + 4;
+    }
+  }
+  h.finish_clean({0});
+  if (!ok) h.env.fail("below one vector per 4 cycles at 96-vector blocks: " + figures);
+}
+
+void test_latency(Harness &h) {
+  h.start();
+  h.memory.latency_min = 10;
+  h.memory.latency_max = 30;
+  h.dec.window[0] = 4096;
+  const Mode m = make_mode(h.build.nr_max, h.build.nt_max, 0, h.build.k_max);
+  h.setup(0, setup_of(m));
+
+  long last_in = -1, last_out = -1;
+  long target_block = -1;
+  h.chan.on_sent = [&](const SampleVector &v, long cycle) {
+    if (v.block == target_block && v.last) last_in = cycle;
+  };
+  h.sb.on_block_done = [&](const ExpectedBlock &b, long cycle) {
+    if (b.id == target_block) last_out = cycle;
+  };
+
+  bool ok = true;
+  long qr_done = 0;
+  for (int len : {16, 16, 1, 8}) {
+    // Channel ready and every credit in place before the samples go
+    h.chan.hold[0] = true;
+    Block &blk = h.send(0, len, random_channel(h, 5, 20));
+    target_block = blk.id;
+    qr_done++;
+    const long start = h.env.cycle();
+    while (read_ctx(h, 0, reg::kStatQr) < uint32_t(qr_done)) {
+      if (h.env.cycle() - start > 20000) h.env.fail("ctx=0: QR of the latency block did not finish");
+      h.env.run(16);
+    }
+    h.env.wait_until([&] { return h.chan.credits(0) >= len && h.dec.granted(0) >= 2 * len; }, 5000,
+                     "credits for the latency block");
+    h.env.run(20);
+    last_in = last_out = -1;
+    h.chan.hold[0] = false;
+    h.wait_done(20000);
+    const long latency = last_out - last_in;
+    std::printf("latency: Nr %d Nt %d QPSK K %d, %d-vector group: %ld cycles from the group's last sample "
+                "beat accepted to its last LLR beat accepted\n",
+                m.nr, m.nt, m.k, len, latency);
+    if (len == 16 && latency > 400) ok = false;
+  }
+  h.finish_clean({0});
+  if (!ok) h.env.fail("a 16-vector group at K 16 took more than 400 cycles");
+}
+
+void test_global_reset(Harness &h) {
+  h.start();
+  std::vector<int> ctxs = {0, 1, 2, h.num_ctx - 1};
+  for (int c : ctxs) h.setup(c, setup_of(random_mode(h)));
+  for (int c : ctxs)
+    for (int k = 0; k < 4; k++) h.send(c, h.env.uniform(10, 60), random_channel(h));
+  h.env.wait_until([&] {
+    long n = 0;
+    for (int c : ctxs) n += h.sb.blocks_done[c];
+    return n >= 4;
+  }, 100000, "some blocks to leave before the reset");
+
+  // Quiesce the read master, then reset in mid-traffic
+  h.regs.write(reg::kCtrl, 1);
+  const long start = h.env.cycle();
+  while (!(h.regs.read(reg::kStatus) & 1)) {
+    if (h.env.cycle() - start > 20000) h.env.fail("STATUS.QUIESCED not set within 20000 cycles");
+    h.env.run(8);
+  }
+  h.memory.quiesced = true;
+  h.info("quiesced with " + std::to_string(h.sb.pending()) + " blocks still expected");
+  for (int c = 0; c < h.num_ctx; c++) {
+    h.sb.allow_drop(c);
+    h.chan.discard(c);
+    h.est.hold[c] = true;
+  }
+
+  // An access on every port in the first cycle after reset
+  SampleVector probe;
+  probe.ctx = 0;
+  probe.first = probe.last = true;
+  h.chan.force(probe);
+  h.dec.window[0] = 64;
+  h.dec.force_grant(0, 64);
+  uint32_t weight_before = 0xFFFFFFFF;
+  h.regs.wait_idle();
+  h.regs.post_pair(reg::ctx(1, reg::kWeight), 5, reg::ctx(1, reg::kWeight), [&](uint32_t v) { weight_before = v; });
+  const long beats_before = h.chan.beats_sent;
+  h.env.reset(6);
+  h.memory.quiesced = false;
+  h.env.run(3);
+  if (h.chan.beats_sent != beats_before + 2) h.env.fail("the probe vector was not accepted right after reset");
+  h.regs.wait_idle();
+  if (weight_before != 1)
+    h.env.fail("a read with a write in the same cycle after reset returned " + hex(weight_before) +
+               ", expected the old WEIGHT value 1");
+  h.expect_reg(reg::ctx(1, reg::kWeight), 5, "WEIGHT written in the first cycle after reset");
+
+  for (int c = 0; c < h.num_ctx; c++) {
+    h.sb.flush(c, "global reset");
+    h.est.restart(c);
+    h.est.hold[c] = false;
+    h.sent_counts[c] = Harness::Counts{};
+  }
+  h.expect_reg(reg::kCtrl, 0, "CTRL after reset");
+  for (int c : ctxs) {
+    h.expect_reg(reg::ctx(c, reg::kCtxState), 0, "CTX_STATE after reset");
+    h.expect_reg(reg::ctx(c, reg::kStatVec), 0, "STAT_VEC after reset");
+    h.expect_reg(reg::ctx(c, reg::kRingProd), 0, "RING_PROD after reset");
+  }
+  h.expect_reg(reg::ctx(0, reg::kStatDrop), 1, "STAT_DROP of context 0 after the probe vector");
+  h.regs.write(reg::ctx(0, reg::kStatClr), 1);
+
+  // Traffic again; context 0 runs on the credit granted in the first cycle
+  for (int c : ctxs) h.setup(c, setup_of(random_mode(h)));
+  for (int c : ctxs)
+    for (int k = 0; k < 3; k++) h.send(c, h.env.uniform(10, 60), random_channel(h));
+  h.finish_clean(ctxs);
+}
+
+void test_burst(Harness &h) {
+  h.start();
+  const Mode m = make_mode(4, 2, 0, 4);
+  std::vector<int> ctxs;
+  for (int c = 0; c < h.num_ctx; c++) {
+    h.setup(c, setup_of(m));
+    ctxs.push_back(c);
+  }
+  h.env.wait_until([&] {
+    for (int c : ctxs)
+      if (h.chan.credits(c) < 64) return false;
+    return true;
+  }, 5000, "the reserve credits of every context");
+
+  // Two rounds: the reserves, then as much again on shared pages and returned credits
+  for (int round = 0; round < 2; round++) {
+    for (int c : ctxs) {
+      h.est.hold[c] = round == 0;
+      h.send(c, 32, random_channel(h));
+      h.send(c, 32, random_channel(h));
+    }
+    long first = -1, last = -1, beats = 0;
+    const long start_beats = h.chan.beats_sent;
+    h.chan.on_sent = [&](const SampleVector &, long cycle) {
+      if (first < 0) first = cycle - 1;
+      last = cycle;
+    };
+    h.env.wait_until([&] { return h.chan.queued() == 0 && !h.chan.busy(); }, 50000, "the burst to be sent");
+    beats = h.chan.beats_sent - start_beats;
+    h.info("burst round " + std::to_string(round) + ": " + std::to_string(beats) + " beats in " +
+           std::to_string(last - first + 1) + " cycles");
+    if (round == 0 && last - first + 1 != beats)
+      h.env.fail("the reserve burst of " + std::to_string(beats) + " beats took " + std::to_string(last - first + 1) +
+                 " cycles, so a beat waited");
+    for (int c : ctxs) h.est.hold[c] = false;
+    h.chan.on_sent = nullptr;
+    h.wait_done(200000);
+  }
+  h.info("o_smp_tready was low in " + std::to_string(h.env.smp_tready_low) + " cycles outside reset");
+  h.finish_clean(ctxs);
+}
+
+void test_multi(Harness &h) {
+  h.start();
+  h.memory.latency_min = 2;
+  h.memory.latency_max = 80;
+  h.memory.arready_p = 0.7;
+  h.memory.rgap_p = 0.1;
+  h.dec.tready_p = 0.8;
+  h.chan.idle_p = 0.05;
+  h.chan.beat_gap_p = 0.05;
+  std::vector<int> ctxs;
+  for (int c = 0; c < h.num_ctx; c++) {
+    CtxSetup s = setup_of(random_mode(h));
+    s.weight = h.env.uniform(1, 16);
+    s.axi_limit = h.env.uniform(1, 8);
+    s.ring_log2 = h.env.uniform(1, 5);
+    h.dec.window[c] = h.env.chance(0.3) ? h.env.uniform(1, 8) : h.env.uniform(16, 300);
+    h.info("context " + std::to_string(c) + ": " + mode_text(s.mode) + ", weight " + std::to_string(s.weight) +
+           ", AXI_LIMIT " + std::to_string(s.axi_limit) + ", ring " + std::to_string(1 << s.ring_log2) +
+           ", LLR window " + std::to_string(h.dec.window[c]));
+    h.setup(c, s);
+    ctxs.push_back(c);
+  }
+  for (int k = 0; k < 4; k++)
+    for (int c : ctxs) h.send(c, h.env.chance(0.2) ? h.env.uniform(1, 3) : h.env.uniform(4, 70), random_channel(h));
+  // Some contexts change mode between blocks while the others run
+  for (int c : ctxs)
+    if (h.env.chance(0.3)) {
+      const Mode m = random_mode(h);
+      if (h.commit(c, m)) h.env.fail("ctx=" + std::to_string(c) + ": valid commit rejected");
+      h.send(c, h.env.uniform(4, 40), random_channel(h));
+    }
+  h.finish_clean(ctxs);
+  h.info("memory: " + std::to_string(h.memory.reads) + " reads, " + std::to_string(h.memory.reordered) +
+         " reordered, " + std::to_string(h.memory.interleaved) + " interleaved beats, " +
+         std::to_string(h.memory.splits_at_4k) + " reads starting on a 4 KB line after the previous one, " +
+         "most outstanding " + std::to_string(h.memory.max_outstanding));
+}
+
+void test_withhold(Harness &h) {
+  h.dec.window[0] = 16;
+  h.start();
+  const Mode big = make_mode(h.build.nr_max, h.build.nt_max, 1, 4);
+  const Mode small = make_mode(4, 2, 0, 4);
+  h.setup(0, setup_of(big));
+  h.env.wait_until([&] { return h.dec.granted(0) >= 16; }, 1000, "the first grant of context 0");
+  h.dec.withhold[0] = true;
+  const std::vector<int> others = {1, 2};
+  for (int c : others) h.setup(c, setup_of(small));
+
+  for (int k = 0; k < 4; k++) h.send(0, 100, random_channel(h));
+  h.env.wait_until([&] { return h.dec.beats[0] >= 16; }, 50000, "context 0 to use its 16 beats");
+
+  std::vector<std::pair<long, long>> done;
+  long vectors = 0;
+  h.sb.on_block_done = [&](const ExpectedBlock &b, long cycle) {
+    if (b.ctx == 0) return;
+    vectors += b.len;
+    done.push_back({cycle, vectors});
+  };
+  for (int k = 0; k < 8; k++)
+    for (int c : others) h.send(c, 200, random_channel(h));
+  h.env.wait_until([&] { return h.sb.pending(1) + h.sb.pending(2) == 0; }, 200000, "the other contexts' blocks");
+  if (h.dec.beats[0] != 16) h.env.fail("ctx=0: beats beyond its withheld credit");
+
+  const size_t first = 2, last = done.size() - 2;
+  RateWindow w;
+  w.cycles = done[last].first - done[first].first;
+  w.vectors = done[last].second - done[first].second;
+  std::printf("withhold: other contexts at %.3f cycles per vector while context 0 is withheld\n",
+              w.cycles_per_vector());
+
+  h.dec.withhold[0] = false;
+  h.finish_clean({0, 1, 2});
+  if (w.cycles > 4 * w.vectors + 8)
+    h.env.fail("the other contexts fell below one vector per 4 cycles while context 0 was withheld");
+}
+
+// Small LLR credit windows, down to one beat, on one context at a time
+void test_llr_window(Harness &h) {
+  h.start();
+  const jmd::Build &b = h.build;
+  const Mode heavy = make_mode(b.nr_max, b.nt_max, 2, std::min(8, b.k_max));
+  const Mode light = make_mode(4, 2, 0, 4);
+  int c = 0;
+  std::vector<bool> used(h.num_ctx, false);
+  for (int window : {1, 2, 3, 5}) {
+    for (const Mode &m : {light, heavy}) {
+      // A context used before is drained back to DISABLED first
+      if (used[c]) h.drain_ctx(c);
+      used[c] = true;
+      h.dec.window[c] = window;
+      h.info("LLR window " + std::to_string(window) + " on context " + std::to_string(c) + ": " + mode_text(m));
+      h.setup(c, setup_of(m));
+      for (int k = 0; k < 3; k++) h.send(c, h.env.uniform(20, 60), random_channel(h));
+      h.wait_done(100000);
+      c = (c + 1) % h.num_ctx;
+    }
+    h.dec.tready_p = 0.7;
+  }
+  std::vector<int> ctxs;
+  for (int i = 0; i < h.num_ctx; i++)
+    if (used[i]) ctxs.push_back(i);
+  h.finish_clean(ctxs);
+}
+
+void expect_fault(Harness &h, int ctx, uint32_t cause) {
+  h.wait_state(ctx, reg::kFaulted, 50000);
+  const uint32_t fault = read_ctx(h, ctx, reg::kFault);
+  if (fault != cause)
+    h.env.fail("ctx=" + std::to_string(ctx) + ": FAULT " + hex(fault) + ", expected " + hex(cause));
+  const uint32_t evt = read_ctx(h, ctx, reg::kEvent);
+  if (!(evt & reg::kEvtFault)) h.env.fail("ctx=" + std::to_string(ctx) + ": EVENT.FAULT not set");
+  const uint32_t irq = h.regs.read(reg::kIrqStatus);
+  if (!((irq >> ctx) & 1)) h.env.fail("IRQ_STATUS bit " + std::to_string(ctx) + " not set on a fault");
+  if (!h.env.ports().irq) h.env.fail("o_irq low with a fault event enabled");
+}
+
+void test_axi_error(Harness &h) {
+  h.start();
+  h.memory.latency_max = 40;
+  const std::vector<int> ctxs = {0, 1, 2, 3};
+  for (int c : ctxs) h.setup(c, setup_of(random_mode(h)));
+  for (int k = 0; k < 5; k++)
+    for (int c : ctxs) {
+      Block &b = h.send(c, h.env.uniform(10, 50), random_channel(h));
+      // SLVERR on one beat of context 1's third channel block
+      if (c == 1 && k == 2) {
+        const uint64_t size = (16 + 4 * uint64_t(b.mode.nr * b.mode.nt) + 15) & ~uint64_t(15);
+        h.memory.inject_error(b.channel_addr + 16 * uint64_t(h.env.uniform(0, int(size / 16) - 1)), 16, 2);
+      }
+    }
+  h.sb.allow_drop(1);
+  expect_fault(h, 1, reg::kFaultAxi);
+  h.info("context 1 faulted after " + std::to_string(h.sb.blocks_done[1]) + " blocks");
+  h.chan.discard(1);
+  h.est.hold[1] = true;
+  h.env.wait_until([&] { return h.sb.pending(0) + h.sb.pending(2) + h.sb.pending(3) == 0; }, 200000,
+                   "the other contexts' blocks");
+  for (int c : {0, 2, 3})
+    if (read_ctx(h, c, reg::kFault) != 0) h.env.fail("ctx=" + std::to_string(c) + " faulted with context 1");
+
+  // DECERR on a descriptor read of context 2
+  h.est.hold[2] = true;
+  h.send(2, 20, random_channel(h));
+  const uint64_t slot = h.est.ring_base(2) + 16 * uint64_t(h.est.prod(2) % h.est.ring_entries(2));
+  h.memory.inject_error(slot, 16, 3);
+  h.sb.allow_drop(2);
+  h.est.hold[2] = false;
+  expect_fault(h, 2, reg::kFaultAxi);
+  h.memory.clear_errors();
+
+  // Both reset, re-enabled and run again
+  for (int c : {1, 2}) {
+    h.reset_ctx(c, true);
+    clear_stats(h, c);
+    h.enable(c);
+  }
+  for (int k = 0; k < 3; k++)
+    for (int c : ctxs) h.send(c, h.env.uniform(10, 50), random_channel(h));
+  h.finish_clean(ctxs);
+}
+
+void test_ctx_reset(Harness &h) {
+  h.start();
+  const std::vector<int> ctxs = {0, 1, 2, 3};
+  for (int c : ctxs) h.setup(c, setup_of(random_mode(h)));
+  for (int k = 0; k < 6; k++)
+    for (int c : ctxs) h.send(c, h.env.uniform(20, 60), random_channel(h));
+  h.env.wait_until([&] { return h.sb.blocks_done[2] >= 1 && h.sb.open(2); }, 100000,
+                   "context 2 to be in the middle of its second block");
+  const uint32_t state = read_ctx(h, 2, reg::kCtxState);
+  const long delivered = h.sb.vectors_done[2];
+  h.reset_ctx(2, true);
+  const uint32_t after = read_ctx(h, 2, reg::kCtxState);
+  if (((after >> 8) & 0xF) != (((state >> 8) + 1) & 0xF))
+    h.env.fail("ctx=2: epoch " + std::to_string((after >> 8) & 0xF) + " after a reset from epoch " +
+               std::to_string((state >> 8) & 0xF));
+  const uint32_t stat_vec = read_ctx(h, 2, reg::kStatVec);
+  if (stat_vec < uint32_t(delivered))
+    h.env.fail("ctx=2: STAT_VEC " + std::to_string(stat_vec) + " after the reset, below the " +
+               std::to_string(delivered) + " vectors already delivered (statistics must be kept)");
+  if (h.sb.aborted[2] != 1) h.env.fail("ctx=2: " + std::to_string(h.sb.aborted[2]) + " aborts seen, expected 1");
+  h.info("context 2 reset with " + std::to_string(h.sb.blocks_done[2]) + " blocks delivered");
+
+  clear_stats(h, 2);
+  h.enable(2);
+  for (int k = 0; k < 3; k++) h.send(2, h.env.uniform(20, 60), random_channel(h));
+  h.finish_clean(ctxs);
+}
+
+void test_drain(Harness &h) {
+  h.start();
+  const std::vector<int> ctxs = {0, 1, 2};
+  for (int c : ctxs) h.setup(c, setup_of(random_mode(h)));
+  std::string lengths;
+  for (int k = 0; k < 6; k++)
+    for (int c : ctxs) {
+      const int len = h.env.uniform(30, 60);
+      h.send(c, len, random_channel(h));
+      if (c == 0) lengths += " " + std::to_string(len);
+    }
+  h.info("drain: context 0 blocks of" + lengths + " vectors");
+  h.env.wait_until([&] { return h.sb.blocks_done[0] >= 1 && h.sb.open(0); }, 100000,
+                   "context 0 to be in the middle of its second block");
+  h.info("drain of context 0 issued at cycle " + std::to_string(h.env.cycle()) + " with block " +
+         std::to_string(h.sb.blocks_done[0]) + " open, " + std::to_string(h.chan.sent[0]) + " vectors sent");
+  h.drain_ctx(0);
+  const long delivered = h.sb.blocks_done[0];
+  const uint32_t qr = read_ctx(h, 0, reg::kStatQr);
+  const uint32_t blk = read_ctx(h, 0, reg::kStatBlk);
+  h.info("drain: " + std::to_string(delivered) + " blocks delivered, STAT_QR " + std::to_string(qr));
+  if (qr != uint32_t(delivered) || blk != uint32_t(delivered))
+    h.env.fail("ctx=0: drain delivered " + std::to_string(delivered) + " blocks but STAT_QR is " +
+               std::to_string(qr) + " and STAT_BLK " + std::to_string(blk));
+  h.sb.allow_drop(0);
+  h.sb.flush(0, "drain");
+
+  clear_stats(h, 0);
+  h.enable(0);
+  for (int k = 0; k < 3; k++) h.send(0, h.env.uniform(20, 60), random_channel(h));
+  h.finish_clean(ctxs);
+}
+
+void test_reconfig(Harness &h) {
+  h.start();
+  const jmd::Build &b = h.build;
+  const Mode a = make_mode(4, 2, 0, 4);
+  h.setup(0, setup_of(a));
+  h.setup(1, setup_of(make_mode(b.nr_max, 2, 1, 8)));
+  for (int c : {0, 1}) h.send(c, 20, random_channel(h));
+  h.wait_done(50000);
+  const uint32_t base = reg::ctx(0, 0);
+
+  // A commit with nothing outstanding is pending until the next descriptor is read
+  const Mode bmode = make_mode(8, 4, 1, 8, 24, 90);
+  if (h.commit(0, bmode)) h.env.fail("ctx=0: commit with nothing outstanding rejected");
+  const uint32_t prod = h.est.prod(0);
+  h.expect_reg(base + reg::kCfgStatus, 1 | prod << 16, "CFG_STATUS after a commit while running");
+  h.expect_reg(base + reg::kCfgActive, h.cfg_word(a), "CFG_ACTIVE while a commit is pending");
+
+  // A second commit before any descriptor replaces it
+  const Mode c = make_mode(b.nr_max, std::min(3, b.nt_max), 2, 4, 20, 127);
+  if (h.commit(0, c)) h.env.fail("ctx=0: replacing commit rejected");
+  h.expect_reg(base + reg::kCfgStatus, 1 | prod << 16, "CFG_STATUS after a replacing commit");
+  h.send(0, 30, random_channel(h));
+  h.send(0, 30, random_channel(h));
+  wait_pending_clear(h, 0);
+  h.expect_reg(base + reg::kCfgActive, h.cfg_word(c), "CFG_ACTIVE after the pending descriptor was read");
+  h.wait_done(50000);
+
+  // Busy rule: with reads held off, a posted descriptor keeps the commit pending
+  h.regs.write(reg::kCtrl, 1);
+  h.env.wait_until([&] { return (h.regs.read(reg::kStatus) & 1) != 0; }, 20000, "STATUS.QUIESCED");
+  h.memory.quiesced = true;
+  const Mode d = make_mode(6, 2, 2, b.k_max, 16, 127);
+  if (h.commit(0, d)) h.env.fail("ctx=0: commit D rejected");
+  const uint32_t prod_d = h.est.prod(0);
+  h.send(0, 25, random_channel(h));
+  h.env.wait_until([&] { return h.est.unposted(0) == 0 && !h.est.doorbell_pending(0); }, 5000, "the doorbell");
+  const Mode e = make_mode(4, 4, 0, 8);
+  const uint32_t evt = h.commit(0, e);
+  if (evt != reg::kEvtCfgBusy)
+    h.env.fail("ctx=0: a commit after a descriptor was posted behind a pending one raised EVENT " + hex(evt) +
+               ", expected CFG_BUSY");
+  h.expect_reg(base + reg::kCfgStatus, 1 | prod_d << 16, "CFG_STATUS after a busy commit");
+  h.memory.quiesced = false;
+  h.regs.write(reg::kCtrl, 0);
+  wait_pending_clear(h, 0);
+  h.expect_reg(base + reg::kCfgActive, h.cfg_word(d), "CFG_ACTIVE after commit D applied");
+  if (h.commit(0, e)) h.env.fail("ctx=0: commit after PENDING cleared rejected");
+
+  // Commits while jobs are staged: blocks with E, then F behind them, then G
+  for (int k = 0; k < 4; k++) h.send(0, h.env.uniform(5, 40), random_channel(h));
+  const Mode f = make_mode(b.nr_max, b.nt_max, 1, b.k_max, 30, 64);
+  wait_pending_clear(h, 0);
+  if (h.commit(0, f)) h.env.fail("ctx=0: commit F rejected");
+  for (int k = 0; k < 3; k++) h.send(0, h.env.uniform(5, 40), random_channel(h));
+  wait_pending_clear(h, 0);
+  const Mode g = make_mode(5, std::min(5, b.nt_max), 0, b.k_max, 10, 127);
+  if (h.commit(0, g)) h.env.fail("ctx=0: commit G rejected");
+  for (int k = 0; k < 3; k++) h.send(0, h.env.uniform(5, 40), random_channel(h));
+  h.wait_done(100000);
+
+  // Invalid commits change nothing
+  const uint32_t status = h.regs.read(base + reg::kCfgStatus);
+  const uint32_t active = h.regs.read(base + reg::kCfgActive);
+  const Mode bad[] = {make_mode(3, 2, 0, 4), make_mode(b.nr_max + 1, 2, 0, 4), make_mode(4, 5, 0, 4),
+                      make_mode(4, 1, 0, 4), make_mode(8, 2, 3, 4)};
+  for (const Mode &m : bad) {
+    const uint32_t ev = h.commit(0, m);
+    if (ev != reg::kEvtCfgErr) h.env.fail("commit of " + mode_text(m) + " raised EVENT " + hex(ev) + ", expected CFG_ERR");
+    h.expect_reg(base + reg::kCfgStatus, status, "CFG_STATUS after a rejected commit");
+    h.expect_reg(base + reg::kCfgActive, active, "CFG_ACTIVE after a rejected commit");
+  }
+  // K code 3
+  h.regs.write(base + reg::kCfg, h.cfg_word(a) | 3u << 16);
+  h.regs.write(base + reg::kCfgCommit, 1);
+  if ((h.regs.read(base + reg::kEvent) & 0x18) != reg::kEvtCfgErr) h.env.fail("commit with K code 3 not rejected");
+  h.regs.write(base + reg::kEvent, 0x18);
+
+  // An egress reserve below the mode's minimum
+  const uint32_t b2 = reg::ctx(2, 0);
+  h.regs.write(b2 + reg::kEgrRsv, 1);
+  h.regs.write(b2 + reg::kCfg, h.cfg_word(make_mode(4, 2, 0, 4)));
+  h.regs.write(b2 + reg::kCfgCommit, 1);
+  if ((h.regs.read(b2 + reg::kEvent) & 0x18) != reg::kEvtCfgErr)
+    h.env.fail("ctx=2: commit with a 1-page egress reserve not rejected");
+  h.regs.write(b2 + reg::kEvent, 0x1F);
+
+  h.send(0, 20, random_channel(h));
+  h.send(1, 20, random_channel(h));
+  h.finish_clean({0, 1});
+}
+
+void test_protocol(Harness &h) {
+  h.start();
+  h.setup(0, setup_of(make_mode(4, 2, 0, 4)));
+  h.setup(1, setup_of(make_mode(8, 4, 1, 8)));
+  h.chan.beat_gap_p = 0.1;
+  for (int k = 0; k < 5; k++)
+    for (int c : {0, 1}) h.send(c, h.env.uniform(10, 40), random_channel(h));
+
+  struct Shot {
+    int ctx;
+    Violation kind;
+    int other;
+  };
+  const Shot shots[] = {{0, Violation::orphan_second, 0}, {0, Violation::first_flag, 0},
+                        {1, Violation::restart_first, 0}, {1, Violation::first_flag, 0},
+                        {0, Violation::tdest_mismatch, 1}, {1, Violation::orphan_second, 1},
+                        {0, Violation::restart_first, 0}, {1, Violation::tdest_mismatch, 0}};
+  long expected[2] = {0, 0};
+  long ambiguous = 0;
+  for (int c : {0, 1}) {
+    std::vector<long> at;
+    for (const Shot &s : shots)
+      if (s.ctx == c) at.push_back(h.env.uniform(1, int(h.chan.queued(c)) - 2));
+    std::sort(at.begin(), at.end());
+    size_t n = 0;
+    for (const Shot &s : shots) {
+      if (s.ctx != c) continue;
+      h.chan.inject(c, s.kind, s.other, at[n++]);
+      if (s.kind == Violation::tdest_mismatch)
+        ambiguous++;
+      else
+        expected[c]++;
+    }
+  }
+  h.wait_done(200000);
+  if (h.chan.violations_sent != long(sizeof shots / sizeof shots[0]))
+    h.env.fail("only " + std::to_string(h.chan.violations_sent) + " violations were sent");
+  const long proto0 = read_ctx(h, 0, reg::kStatProto);
+  const long proto1 = read_ctx(h, 1, reg::kStatProto);
+  h.info("protocol: STAT_PROTO " + std::to_string(proto0) + " and " + std::to_string(proto1) + ", expected " +
+         std::to_string(expected[0]) + " and " + std::to_string(expected[1]) + " plus " +
+         std::to_string(ambiguous) + " TDEST mismatches counted on either context");
+  if (proto0 < expected[0] || proto1 < expected[1] || proto0 + proto1 != expected[0] + expected[1] + ambiguous)
+    h.env.fail("STAT_PROTO does not match the injected violations");
+  for (int c : {0, 1}) {
+    h.expect_reg(reg::ctx(c, reg::kStatDrop), 0, "STAT_DROP after protocol errors");
+    h.regs.write(reg::ctx(c, reg::kStatClr), 1);
+    h.sent_counts[c] = Harness::Counts{};
+  }
+  for (int c : {0, 1}) h.send(c, 20, random_channel(h));
+  h.finish_clean({0, 1});
+}
+
+void test_regs(Harness &h) {
+  h.start();
+  const jmd::Build &b = h.build;
+  const int egr_shared = 64 - 3 * b.num_ctx;
+  const int smp_shared = b.num_ctx * 128 / 16 - 4 * b.num_ctx;
+  for (int c = 0; c < b.num_ctx; c++) {
+    const uint32_t base = reg::ctx(c, 0);
+    const std::string who = "ctx=" + std::to_string(c) + " ";
+    h.expect_reg(base + reg::kCfg, 0x10000204, who + "CFG reset value");
+    h.expect_reg(base + reg::kCfgActive, 0x10000204, who + "CFG_ACTIVE reset value");
+    h.expect_reg(base + reg::kCfgClamp, 127, who + "CFG_CLAMP reset value");
+    h.expect_reg(base + reg::kCfgActClamp, 127, who + "CFG_ACT_CLMP reset value");
+    h.expect_reg(base + reg::kWeight, 1, who + "WEIGHT reset value");
+    h.expect_reg(base + reg::kRingSize, 4, who + "RING_SIZE reset value");
+    h.expect_reg(base + reg::kAxiLimit, 2, who + "AXI_LIMIT reset value");
+    h.expect_reg(base + reg::kSmpCeil, uint32_t(smp_shared / 2), who + "SMP_CEIL reset value");
+    h.expect_reg(base + reg::kEgrRsv, 3 | uint32_t(egr_shared / 2) << 16, who + "EGR_RSV reset value");
+    for (uint32_t off : {reg::kCfgStatus, reg::kRate, reg::kRingBaseLo, reg::kRingBaseHi, reg::kRingProd,
+                         reg::kRingCons, reg::kCtxState, reg::kFault, reg::kEvent, reg::kEventEn, reg::kStatVec,
+                         reg::kStatBlk, reg::kStatDrop, reg::kStatProto, reg::kStatQr})
+      h.expect_reg(base + off, 0, who + "register " + hex(off) + " reset value");
+  }
+  h.info("POOLS after reset: " + hex(h.regs.read(reg::kPools)));
+
+  // Unmapped addresses read 0 and ignore writes
+  for (uint32_t a : {0x018u, 0x0FCu, reg::ctx(0, 0x6C), reg::ctx(0, 0x7C)}) {
+    h.regs.write(a, 0xFFFFFFFF);
+    h.expect_reg(a, 0, "unmapped address");
+  }
+  if (0x100 + 0x80 * uint32_t(b.num_ctx) < 0x1000) h.expect_reg(0x100 + 0x80 * uint32_t(b.num_ctx), 0, "beyond the last context");
+
+  // Read-only fields and partial strobes
+  h.regs.write(reg::kId, 0);
+  h.expect_reg(reg::kId, reg::kIdValue, "ID after a write");
+  h.regs.write(reg::ctx(0, reg::kCfgActive), 0);
+  h.expect_reg(reg::ctx(0, reg::kCfgActive), 0x10000204, "CFG_ACTIVE after a write");
+  h.regs.write(reg::ctx(0, reg::kWeight), 7, 0x1);
+  h.expect_reg(reg::ctx(0, reg::kWeight), 1, "WEIGHT after a write with WSTRB 1");
+  h.regs.write(reg::ctx(0, reg::kWeight), 7);
+  h.expect_reg(reg::ctx(0, reg::kWeight), 7, "WEIGHT after a full write");
+
+  // Read and write in the same cycle: the read sees the old value
+  uint32_t old = 0;
+  bool done = false;
+  h.regs.post_pair(reg::ctx(0, reg::kWeight), 9, reg::ctx(0, reg::kWeight), [&](uint32_t v) {
+    old = v;
+    done = true;
+  });
+  h.env.wait_until([&] { return done; }, 1000, "the paired access");
+  if (old != 7) h.env.fail("a read paired with a write returned " + hex(old) + ", expected the old value 0x7");
+  h.expect_reg(reg::ctx(0, reg::kWeight), 9, "WEIGHT after the paired write");
+
+  // Fields written only while disabled
+  h.setup(0, setup_of(make_mode(4, 2, 0, 4)));
+  const uint32_t base = reg::ctx(0, 0);
+  const uint32_t size = h.regs.read(base + reg::kRingSize);
+  h.regs.write(base + reg::kRingSize, size == 4 ? 5 : 4);
+  h.expect_reg(base + reg::kRingSize, size, "RING_SIZE written while running");
+  const uint32_t lo = h.regs.read(base + reg::kRingBaseLo);
+  h.regs.write(base + reg::kRingBaseLo, lo ^ 0x1000);
+  h.expect_reg(base + reg::kRingBaseLo, lo, "RING_BASE_LO written while running");
+
+  // EVENT is write-one-to-clear
+  h.regs.write(base + reg::kCfg, 0x10000203);  // NR 3 is out of range
+  h.regs.write(base + reg::kCfgCommit, 1);
+  h.expect_reg(base + reg::kEvent, reg::kEvtCfgErr, "EVENT after a bad commit");
+  h.expect_reg(reg::kIrqStatus, 1, "IRQ_STATUS with CFG_ERR enabled");
+  if (!h.env.ports().irq) h.env.fail("o_irq low with an enabled event set");
+  h.regs.write(base + reg::kEvent, 0);
+  h.expect_reg(base + reg::kEvent, reg::kEvtCfgErr, "EVENT after writing 0");
+  h.regs.write(base + reg::kEvent, reg::kEvtCfgErr);
+  h.expect_reg(base + reg::kEvent, 0, "EVENT after writing 1");
+  h.env.run(2);
+  if (h.env.ports().irq) h.env.fail("o_irq high after the event was cleared");
+
+  h.send(0, 10);
+  h.finish_clean({0});
+}
+
+}  // namespace
+
+const std::map<std::string, TestFn> &tests() {
+  static const std::map<std::string, TestFn> registry = {
+      {"smoke", test_smoke},
+      {"modes", test_modes},
+      {"exhaustive", test_exhaustive},
+      {"noiseless_qam", test_noiseless_qam},
+      {"bank_reuse", test_bank_reuse},
+      {"rate_one_ctx", test_rate_one_ctx},
+      {"latency", test_latency},
+      {"global_reset", test_global_reset},
+      {"burst", test_burst},
+      {"multi", test_multi},
+      {"withhold", test_withhold},
+      {"axi_error", test_axi_error},
+      {"ctx_reset", test_ctx_reset},
+      {"drain", test_drain},
+      {"reconfig", test_reconfig},
+      {"protocol", test_protocol},
+      {"regs", test_regs},
+      {"llr_window", test_llr_window},
+  };
+  return registry;
+}
+
+}  // namespace tb
