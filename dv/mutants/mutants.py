@@ -31,9 +31,9 @@ TESTS = {
     "jmd_chst_bank": "chst", "jmd_rot": "rot", "jmd_soft": "soft", "jmd_lvl": "lvl-full-s15",
     "jmd_bmrg": "bmrg-full-s15", "jmd_bitonic_merge": "bmrg-full-s15", "jmd_merge_cell": "bmrg-full-s15",
     "jmd_level": "lvl-full-s15", "jmd_fifo": "common", "jmd_rr_arb": "common", "jmd_cmul": "common",
-    "jmd_ram_sp": "common", "jmd_ram_1r1w": "common", "jmd_sqrd": "sqrd", "jmd_sqrd_ctrl": "sqrd",
-    "jmd_sqrd_dp": "sqrd", "jmd_sqrd_lane": "sqrd", "jmd_sqrd_scalar": "sqrd", "jmd_sqrd_tree": "sqrd",
-    "jmd_sqrd_wb": "sqrd", "jmd_rsqrt": "sqrd",
+    "jmd_ram_sp": "common", "jmd_ram_1r1w": "common", "jmd_sqrd": "sqrd-full", "jmd_sqrd_ctrl": "sqrd-full",
+    "jmd_sqrd_dp": "sqrd-full", "jmd_sqrd_lane": "sqrd-full", "jmd_sqrd_scalar": "sqrd-full", "jmd_sqrd_tree": "sqrd-full",
+    "jmd_sqrd_wb": "sqrd-full", "jmd_rsqrt": "sqrd-full",
 }
 
 # Fixed operator list, tried in this order on a drawn line
