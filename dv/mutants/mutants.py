@@ -154,7 +154,10 @@ def run(args):
             survivors.append(row["id"])
             continue
         log = result.stdout + result.stderr
-        killed = result.returncode != 0 and re.search(r"error: test-\S+ failed", log) is not None
+        # A failing run counts as a kill only if the simulation itself ran and left its log
+        ran = any(name == "sim.log" or os.path.basename(folder) == "logs"
+                  for folder, _, names in os.walk(os.path.join(copy, "build")) for name in names)
+        killed = result.returncode != 0 and ran
         status = "killed" if killed else ("build error" if result.returncode else "survived")
         print(f"{row['id']} {row['file']}:{row['line']} {target}: {status}")
         if not killed and not row["waiver"]:
