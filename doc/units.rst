@@ -159,6 +159,36 @@ jmd_ingress
 ``o_stat_drop`` and ``o_stat_proto`` are pulses that share ``o_stat_ctx`` and
 are never both set.
 
+Each context's stored vectors form one stream over a chain of 16-word pages
+taken from a shared free map. A closed group leaves its descriptor in a side
+memory at the word of its first vector, and the head descriptor of each
+context is fetched into ``o_grp_desc`` after every take. The sample RAM and
+the side memory are written on even cycles and read on odd cycles, so a read
+waits at most one cycle and the data is held at the RAM output until the fourth
+cycle. ``jmd_sched`` must space reads at least four cycles apart and read only
+vectors of groups it has taken. The three-cycle refill after a take holds when
+takes are at least two cycles apart.
+
+The following rules complete the ones in the interface specification.
+
+* A page freed after read-out is credited back to its context (a message of
+  16) as long as the unspent credit stays within the reserve of 64. Otherwise
+  it goes back to the shared pool, so a context never holds more than 64
+  unspent credits and shared pages return as soon as its channelizer stops
+  spending them.
+* Shared pages are granted to a context only between its enable and its
+  flush. A context with no shared page never holds more than its reserve.
+* The credit of a vector broken by a protocol error (a new first beat or a
+  second beat of another context) is returned in a message of 1.
+* A vector dropped for lack of credit or state counts one drop and nothing
+  else, and its ``TUSER[0]`` is not checked. Its ``TLAST`` still ends the
+  block: an open group of that context closes with ``blk_last`` set, and the
+  next stored vector opens a group with ``blk_first`` set.
+* A first beat that waits for its second beat when its context is flushed
+  loses its credit, and the vector counts as a drop when it completes.
+* ``o_ctx_busy[c]`` is high from the cycle after the flush until the credit
+  clear has been sent and the context's pages are back in the pool.
+
 jmd_jobq
 --------
 
@@ -249,6 +279,31 @@ The QR of a 16 x 8 problem, from ``i_job_start`` to ``o_done``, takes at most
 before it computes and then raises ``o_hbuf_free``, so the next block's
 channel can be fetched while the QR runs.
 
+Every started job first enters a one-deep slot, and the engine takes it from
+there one cycle later when it is idle. ``o_qr_ready`` is low while the slot is
+full, which is one cycle for a job that finds the engine idle and longer for
+one that waits behind the running job. A start lowers ``o_qr_ready`` two
+cycles after its grant, inside the three cycles in which ``jmd_sched`` makes
+no other grant.
+
+Write-back goes in store order: ``Q^H`` half 0, ``Q^H`` half 1, the row
+stores of stages 0 to ``NUM_LEVELS-1`` and the soft store, at most one entry
+per cycle. ``o_wr_half`` is 0 outside the ``Q^H`` store, the bits of
+``o_wr_data`` above the entry are 0, and ``perm[k]`` is 0 for ``k >= Nt``.
+``o_done`` follows the last accepted write by one cycle.
+
+The epoch is compared in every cycle of write-back. A job that is stale when
+its first write would go out writes nothing. A job that turns stale while a
+write is held withdraws it, so ``o_wr_valid`` falls without ``i_wr_ready``,
+and offers nothing more. The withdrawal is needed because ``jmd_chst`` takes
+no write into a flushed bank. Neither case raises ``o_done``. A stale job
+still reads its whole buffer and raises ``o_hbuf_free``.
+
+``o_done_cycles`` counts the cycles from the job's entry into the slot to
+``o_done``, leaving out any wait behind the running job, so it is the distance
+from ``i_job_start`` to ``o_done`` when the engine was idle. It saturates at
+1023.
+
 jmd_chst
 --------
 
@@ -298,6 +353,30 @@ jmd_chst
 Write data layout per store: ``Q^H`` half as above; a row store entry is
 ``r_row_t`` packed into the low bits; the soft store entry is ``soft_par_t``.
 
+Read data comes one cycle after the read and then holds until the same
+store's next read, whatever writes happen in between. ``jmd_rot`` relies on
+this to use the second ``Q^H`` half for three cycles.
+
+A ``last`` read releases its store whether the bank is READY or already
+DRAINING, so a ``drain`` that arrives after the last vector's reads still
+frees the bank. A DRAINING bank becomes FREE at the end of the cycle of its
+final release. If a ``load`` arrives in that cycle the bank goes to LOADING
+instead, with every store writable. Every reader reads its store for every
+vector, pass-through level stages included, because a store that never sees
+its ``last`` read keeps the bank DRAINING.
+
+A write is taken only into a LOADING bank, into a store that has been
+released and is not being read in that cycle. ``jmd_sqrd`` writes every store
+of the bank for each block (both ``Q^H`` halves, every row store including
+the zero rows, and the soft store), so every store of the old block has been
+released by the time ``done`` arrives. ``i_ctx_flush`` makes both banks of the
+context FREE with every store released, and keeps their ``seq``, ``len`` and
+``mode``.
+
+In the full build the ``Q^H`` store and the row stores of stages 5 to 15 map
+to ``fakeram7_64x256`` macros (8 for ``Q^H``, one or two per row store).
+The smaller row stores and the soft store are flops.
+
 jmd_rot
 -------
 
@@ -321,15 +400,20 @@ jmd_rot
 has survivor 0 valid with metric 0 and symbols 0, every other survivor
 invalid. Latency from ``i_valid`` to ``o_valid`` is at most 8 cycles.
 
+``jmd_rot`` reads ``Q^H`` half 0 in the cycle of ``i_valid`` and half 1 in
+the next cycle, and sets ``o_qh_rd_last`` on the half 1 read of a vector
+with ``blk_last``. ``i_tag`` and ``i_data`` are sampled with ``i_valid``
+only. The latency is exactly 8 cycles.
+
 jmd_lvl and jmd_bmrg
 --------------------
 
-``jmd_lvl`` has parameter ``STAGE`` (0 to ``NUM_LEVELS-1``) and handles real
-row ``NUM_LEVELS - 1 - STAGE``. The pair's outside ports are:
+``jmd_level`` is one level stage, ``jmd_lvl`` feeding ``jmd_bmrg``. All three
+have parameter ``STAGE`` (0 to ``NUM_LEVELS-1``) and handle real row
+``r = NUM_LEVELS - 1 - STAGE``. The stage's ports are:
 
 .. code-block:: systemverilog
 
-   // jmd_lvl
    input  logic                  i_valid,
    input  vec_tag_t              i_tag,
    input  logic [NUM_LEVELS-1:0][Z_W-1:0] i_z,
@@ -339,18 +423,97 @@ row ``NUM_LEVELS - 1 - STAGE``. The pair's outside ports are:
    output logic                  o_row_rd_bank,
    output logic                  o_row_rd_last,
    input  r_row_t                i_row_rd_data,
-   // ... to jmd_bmrg (internal to the pair)
-   // jmd_bmrg
    output logic                  o_valid,
    output vec_tag_t              o_tag,
    output logic [NUM_LEVELS-1:0][Z_W-1:0] o_z,
    output surv_t [K_PER_CYCLE-1:0] o_surv
 
-The pair's latency from ``i_valid`` to ``o_valid`` is 18 cycles or fewer and
-the same for every stage and mode. A pass-through stage delays its frame by the same
-latency. The survivors out are the list of the search step in
-``interface.rst`` with the list size of ``i_tag.k``. Entries at rank ``K`` or
-more are invalid.
+The latency from ``i_valid`` to ``o_valid`` is 16 cycles in the full build
+and 15 in the reduced build, the same for every stage and mode
+(``make test-lvl`` checks it on every frame). The survivors out are the list
+of the search step in ``interface.rst`` with the list size of ``i_tag.k``,
+and entries at rank ``K`` or more are invalid. An invalid survivor's metric
+and symbols are undefined, and a valid survivor's symbols below row ``r`` are
+zero. ``o_tag`` and ``o_z`` are ``i_tag`` and ``i_z`` unchanged.
+
+The stage reads its row in the cycle of ``i_valid``, with ``o_row_rd_last``
+equal to ``i_tag.blk_last``, and uses the data in the next cycle. A
+pass-through stage reads it too, so that its store is released. The stage
+relies on the row as the QR writes it: ``rd`` below 2^17, ``rd2`` equal to
+``rd`` squared, and ``u[j]`` used only for ``j > r``. Parent symbols above
+row ``r`` must be odd or zero. Assertions check these inputs.
+
+A stage with ``r >= 2 Nt`` gives each parent one child with the parent's
+metric and symbol 0, so a sorted list comes out unchanged. The chain only
+ever shows such a stage the root list.
+
+Inside the stage
+~~~~~~~~~~~~~~~~
+
+``jmd_lvl`` takes the ``K_PER_CYCLE`` parents of each beat through five
+register stages: symbol decode, interference cancellation, the products
+``b^2`` and ``b rd`` beside the threshold compares and the Schnorr-Euchner
+order, and one sum per child. The row multiples ``u``, ``3u``, ``5u`` and
+``7u``, the thresholds ``k rd`` and the multiples of ``rd2`` are formed once
+per frame and shared by the lanes. The child's metric is::
+
+   SATU((64 m_p + 32 + b^2 - 2 s (b rd) + s^2 rd2) >> 6, 22)
+
+which equals the specified two-step result, because an increment that
+saturates also saturates the sum. The sum is formed modulo 2^41, which
+holds every value it can take. Each parent makes ``min(K_MAX, 8)`` children,
+of which the first ``min(K, P)`` are valid, and its valid children leave in
+order of their metrics.
+
+``jmd_bmrg`` sorts records by the key (invalid, metric, parent rank, child
+rank). An invalid child's metric is forced to all ones, so every key is
+unique and every input list is sorted, and bitonic merges then give exactly
+the specified list. Each beat's lane lists are merged pairwise into a
+partial list of ``K_MAX``. Beat 0's partial list waits for beat 1's, and beat
+2's for beat 3's, in the pair merge, and the two results meet in the final
+merge. Three compare-exchange layers share a register stage, so no
+rank-based merge is needed.
+
+=================== ==================== ====================
+step                full build           reduced build
+=================== ==================== ====================
+``jmd_lvl``         5 cycles             5 cycles
+beats 1 to 3        3 cycles             3 cycles
+per-beat tree       9 layers, 3 cycles   4 layers, 2 cycles
+pair merge          5 layers, 2 cycles   4 layers, 2 cycles
+final merge         5 layers, 2 cycles   4 layers, 2 cycles
+gather              1 cycle              1 cycle
+total               16 cycles            15 cycles
+=================== ==================== ====================
+
+The parents' symbol paths and the frame's tag and ``z`` wait in a ring of
+five frame slots. Each output beat gathers its survivors' paths by parent
+rank and adds the new symbol at row ``r``.
+
+The pair's internal ports, from ``jmd_lvl`` to ``jmd_bmrg``:
+
+============== ======================================== ==============================================
+port           width                                    meaning
+============== ======================================== ==============================================
+o_head_valid   1                                        frame head, one cycle after ``i_valid``
+o_head_tag     ``vec_tag_t``                            the frame's tag
+o_head_z       ``NUM_LEVELS x Z_W``                     the frame's ``z``
+o_path         ``K_PER_CYCLE x max(STAGE, 1) x SYM_W``  each beat's parent symbols on rows ``r+1`` up
+o_valid        1                                        first beat of children, five cycles after ``i_valid``
+o_child_valid  ``K_PER_CYCLE x CHILDREN``               child valid flags
+o_child_metric ``K_PER_CYCLE x CHILDREN x METRIC_W``    child metrics
+o_child_sym    ``K_PER_CYCLE x CHILDREN x SYM_W``       child symbols at row ``r``
+============== ======================================== ==============================================
+
+``o_path`` follows the head over the four beats of the frame, and the
+children follow four cycles later in the same beat order.
+
+Stage 15 of the full build synthesizes to 183,275 ASAP7 cells, 16,217 of
+them registers, and meets 400 MHz at the slow corner with 516 ps of worst
+setup slack (``make syn-stage``, which runs the ORFS Yosys step and then
+OpenSTA with an ideal clock and no wire load). The worst paths are the
+interference cancellation and the child sums in ``jmd_lvl``. The merge
+layers keep at least 536 ps.
 
 jmd_soft
 --------
@@ -370,6 +533,14 @@ jmd_soft
 
 ``o_vec.llr[n]`` is LLR ``n`` of the vector in stream order, the rest zero.
 Latency at most 8 cycles.
+
+``jmd_soft`` reads the soft store in the cycle of ``i_valid``, with
+``o_soft_rd_last`` equal to ``i_tag.blk_last``, and keeps the parameters it
+gets in the next cycle. The valid survivors must be sorted by metric, as the
+level chain delivers them, since the distance of a counter-hypothesis to the
+decision is taken as unsigned. Only ``perm[k]`` for ``k < Nt`` is used, and a
+user that none of them names gets zero LLRs. The latency is exactly 8
+cycles.
 
 jmd_egress
 ----------
@@ -408,7 +579,27 @@ can take now: the words left in its open page plus 16 for each page it can
 still obtain (unused reserve pages, and free shared pages up to its ceiling).
 A reservation allocates every page the group will touch, so the words of an
 issued group are always there. The value reflects a reservation within two
-cycles. Vectors whose epoch is stale are dropped and their words released.
+cycles. ``jmd_sched`` reserves at most once every four cycles and never more
+words than ``o_words_avail`` shows. New pages come from the context's unused
+reserve first and then from the shared pages, and a page that goes back is
+counted as a shared page first.
+
+The egress RAM is written on even cycles and read on odd cycles. Groups arrive
+whole and in issue order, so one packing register serves every context: a
+group starts on a fresh word, and its last word is written when its last
+vector arrives, with its upper half unused when the group ends in the lower
+beat. Each word keeps its beat count, ``TLAST`` and the byte count of a partial
+last beat. On odd cycles a round-robin pick reads the next word of a context
+that has a written word and a credit for each of its beats. The beats wait in
+a four-beat buffer that drives the stream, and a word is released when its
+last beat is accepted. A page goes back to the pool with the release of its
+sixteenth word.
+
+Vectors whose epoch is stale are dropped. Their words stay reserved until the
+context's flush, which releases everything the context holds. At a flush the
+context is no longer picked, the beats already picked leave, then its pages
+are freed and ``o_lab_valid`` is sent once. ``o_ctx_busy[c]`` stays high until
+that abort has been sent. The credit count is kept.
 
 jmd_ctx
 -------
@@ -509,3 +700,114 @@ level stage, each of NUM_LEVELS  18
 soft output                      8
 egress write to first beat       6
 ================================ ======
+
+Scheduler shares
+----------------
+
+``jmd_sched`` keeps two share accounts with the same rules, one for pipeline
+slots and one for QR engine time. Each context has three counters in each
+account: a committed-rate token bucket, a ceiling token bucket and a deficit.
+Every use is charged to all three. A vector costs one slot. It is charged
+when its group starts, with the group length, which comes to one per vector
+issued. A QR job is charged with ``i_qr_done_cycles`` when ``i_qr_done``
+arrives, so a job retired without ``o_done`` costs nothing.
+
+=================================== ================== ===================
+quantity                            slot account       QR account
+=================================== ================== ===================
+unit                                one slot (vector)  one QR cycle
+bucket refill, per frame or cycle   ``rate/256`` slot  ``rate/256`` cycle
+bucket cap (start value)            32 slots           2048 cycles
+bucket floor                        -16 slots          -1024 cycles
+deficit quantum                     16 x weight        1024 x weight
+deficit floor                       -272 slots         -17408 cycles
+=================================== ================== ===================
+
+The slot buckets refill once per frame and the QR buckets once per cycle,
+with eight fractional bits. ``i_ceil`` refills the ceiling bucket in the same
+way. A weight of 0 counts as 1 and a weight above 16 as 16. Reset and
+``i_ctx_flush`` set both buckets to their cap and the deficit to 0, and the
+flush also restarts the block count at 0.
+
+A pick chooses among the contexts that request, in this order.
+
+1. A context whose ceiling bucket holds less than one whole token is left
+   out. A ceiling of 0 means no ceiling.
+2. A context with a nonzero ``i_rate`` and at least one whole token in its
+   committed bucket is served first, round robin among such contexts.
+3. Otherwise a context with a positive deficit is served, round robin.
+4. If no requester has credit but a backlogged context that cannot go right
+   now (its bank is not ready, or its egress space is short) still has some,
+   a requester whose deficit is above minus one quantum may borrow. No refill
+   happens, so the blocked context keeps its turn.
+5. Otherwise a requester is served and every deficit is refilled: a positive
+   deficit becomes one quantum and any other one gains one quantum.
+
+Round robin continues from the context served last in that tier. Because a
+committed slot is also charged to the deficit, the two shares do not add up,
+and a context that lives on its committed share keeps its deficit at the
+floor. A context gets its committed share or its weighted share of what the
+committed contexts leave, whichever is larger. For example, four backlogged
+contexts weighted 8:4:2:2 with full groups get 128, 64, 32 and 32 slots per
+refill, one group at a time in turn, which is 50%, 25%, 12.5% and 12.5%. A
+context committed to 25% among 15 others of equal weight gets 25%, since its
+weighted share would be 6.25%. Its bucket starts full, so from its first
+vector on it never falls behind 25% of the slots while it stays eligible. Over
+a single 16,384-cycle window it can be one group short, because groups are
+not split. A ceiling lets a context have ``ceil/256`` of the slots plus the
+two-group burst of its full bucket.
+
+A context is backlogged in the slot account while it is RUNNING or DRAINING
+with a group at the ingress head, and in the QR account while it is RUNNING
+with ``i_job_valid`` set. Borrowing matters most for the QR engine. A context
+can only ask for a job when one of its two banks is free, so a heavy context
+regularly misses a grant and would otherwise lose its credit at the next
+refill.
+
+Group issue timing
+~~~~~~~~~~~~~~~~~~
+
+A phase counter starts at 0 after reset and divides time into frames. Vectors
+issue at phase 0. Eligibility is sampled at phase 2, the slot account picks at
+phase 3, and the group starts at phase 0 if its context still runs and its
+group is still at the ingress head. The deficit and buckets are updated at
+phase 1. A context that started a group in the previous frame has no valid
+ingress head at phase 2, so we pick it speculatively. At phase 3 we work out
+its egress words for every group length, and at phase 0 the real length only
+selects one. A second pick without that context stands by, so a speculative
+pick that finds no group, no space or a bad length costs no frame.
+
+Two consequences for the neighbours follow. ``o_grp_take``, ``o_rd_valid``,
+``o_rd_tag`` and ``o_egr_rsv`` at a group start depend in the same cycle on
+``i_grp_valid``, ``i_grp_desc``, ``i_ctx_state`` and ``i_ctx_epoch`` of the
+chosen context, so those must come from registers. A context's head is
+ignored for the three cycles after its take, whatever ``i_grp_valid`` shows.
+
+A group runs to its end unless its context leaves RUNNING and DRAINING, in
+which case its remaining vectors are dropped at the next frame and the flush
+cleans up after them. ``o_ctx_busy[c]`` is high while a started group of
+``c`` has vectors left to issue. ``o_bank_drain`` follows the block's last
+vector by one cycle.
+
+Length check
+~~~~~~~~~~~~
+
+The scheduler counts the vectors issued in the current block. A group is not
+issued when it would pass ``bank_info_t.len``, or when it carries
+``blk_last`` and ends short of it. Instead ``o_len_fault`` is raised once for
+the context, after any group of the context still in progress has finished,
+and the context issues nothing more until its flush. Only a group whose bank
+is READY with the matching sequence number is checked, since the length comes
+from the bank. Faults of several contexts leave one per cycle, lowest context
+first.
+
+QR grants
+~~~~~~~~~
+
+The QR account picks every cycle among RUNNING contexts with a job whose bank
+is FREE or DRAINING, and the grant is checked again against the inputs of its
+own cycle. Grants are at least four cycles apart, and the context granted last
+is not requested again for three cycles, so that ``jmd_jobq`` and
+``jmd_chst`` have shown the grant. Because a job is charged only when it
+finishes, a context can receive its second job before its first one is
+charged. That debt is repaid from its later credit.
