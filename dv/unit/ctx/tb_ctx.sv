@@ -423,7 +423,7 @@ module tb_ctx;
       end
       prev[c].work_idle = in_flight[c] == (issue && int'(issue_ctx) == c ? 1 : 0)
           - (retire && int'(retire_ctx) == c ? 1 : 0) && !busy_sqrd[c] && !busy_sched[c]
-          && (ctx_state[c] != CTX_RESETTING || !busy_jobq[c]);
+          && !busy_jobq[c];
       prev[c].banks_free = bank_info[c][0].state == BANK_FREE && bank_info[c][1].state == BANK_FREE;
       prev[c].units_idle = !busy_ingress[c] && !busy_egress[c];
       prev[c].state = ctx_state[c];
