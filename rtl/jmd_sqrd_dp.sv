@@ -174,25 +174,26 @@ module jmd_sqrd_dp #(
   assign tree_n_tag   = tree_n_tag_r[TREE_LEVELS-1];
   assign tree_n_valid = tree_n_valid_r[TREE_LEVELS-1];
 
-  // Storage
-  logic signed [  A_W-1:0] a_re_r        [     ROWS] [   NT_MAX];
-  logic signed [  A_W-1:0] a_im_r        [     ROWS] [   NT_MAX];
-  logic signed [  Q_W-1:0] q_re_r        [     ROWS];
-  logic signed [  Q_W-1:0] q_im_r        [     ROWS];
-  logic signed [  Q_W-1:0] qh_re_r       [   NT_MAX] [   NR_MAX];
-  logic signed [  Q_W-1:0] qh_im_r       [   NT_MAX] [   NR_MAX];
-  logic signed [  R_W-1:0] rg_re_r       [   GROUPS] [LANE_COLS];
-  logic signed [  R_W-1:0] rg_im_r       [   GROUPS] [LANE_COLS];
-  logic signed [  R_W-1:0] r_re_r        [   NT_MAX] [   NT_MAX];
-  logic signed [  R_W-1:0] r_im_r        [   NT_MAX] [   NT_MAX];
+  // Storage. The working matrix and q are packed, so synthesis keeps them as
+  // flops rather than inferring a memory from the indexed lane reads.
+  logic        [ ROWS-1:0][NT_MAX-1:0][A_W-1:0] a_re_r;
+  logic        [ ROWS-1:0][NT_MAX-1:0][A_W-1:0] a_im_r;
+  logic        [ ROWS-1:0][   Q_W-1:0]          q_re_r;
+  logic        [ ROWS-1:0][   Q_W-1:0]          q_im_r;
+  logic signed [  Q_W-1:0]                      qh_re_r       [   NT_MAX][   NR_MAX];
+  logic signed [  Q_W-1:0]                      qh_im_r       [   NT_MAX][   NR_MAX];
+  logic signed [  R_W-1:0]                      rg_re_r       [   GROUPS][LANE_COLS];
+  logic signed [  R_W-1:0]                      rg_im_r       [   GROUPS][LANE_COLS];
+  logic signed [  R_W-1:0]                      r_re_r        [   NT_MAX][   NT_MAX];
+  logic signed [  R_W-1:0]                      r_im_r        [   NT_MAX][   NT_MAX];
 
   // Lanes
-  logic signed [  A_W-1:0] lane_rnd      [LANE_ROWS] [LANE_COLS] [4];
-  logic signed [SUM_W-1:0] lane_sum_re   [LANE_ROWS] [LANE_COLS];
-  logic signed [SUM_W-1:0] lane_sum_im   [LANE_ROWS] [LANE_COLS];
-  logic signed [  A_W-1:0] lane_upd_re   [LANE_ROWS] [LANE_COLS];
-  logic signed [  A_W-1:0] lane_upd_im   [LANE_ROWS] [LANE_COLS];
-  logic signed [SUM_W-1:0] lane_norm_part[LANE_ROWS] [LANE_COLS];
+  logic signed [  A_W-1:0]                      lane_rnd      [LANE_ROWS][LANE_COLS] [4];
+  logic signed [SUM_W-1:0]                      lane_sum_re   [LANE_ROWS][LANE_COLS];
+  logic signed [SUM_W-1:0]                      lane_sum_im   [LANE_ROWS][LANE_COLS];
+  logic signed [  A_W-1:0]                      lane_upd_re   [LANE_ROWS][LANE_COLS];
+  logic signed [  A_W-1:0]                      lane_upd_im   [LANE_ROWS][LANE_COLS];
+  logic signed [SUM_W-1:0]                      lane_norm_part[LANE_ROWS][LANE_COLS];
 
   for (genvar l = 0; l < LANE_ROWS; l++) begin : g_row
     for (genvar s = 0; s < LANE_COLS; s++) begin : g_col
@@ -206,11 +207,12 @@ module jmd_sqrd_dp #(
       logic signed [  A_W-1:0] ab_im;
       logic signed [  X_W-1:0] qa_re;
       logic signed [  X_W-1:0] qa_im;
+      logic signed [  X_W-1:0] qa_im_neg;
       logic signed [  Y_W-1:0] rg_re;
       logic signed [  Y_W-1:0] rg_im;
       logic        [COL_W-1:0] s_col;
-      logic signed [  X_W-1:0] x       [4];
-      logic signed [  Y_W-1:0] y       [4];
+      logic signed [  X_W-1:0] x         [4];
+      logic signed [  Y_W-1:0] y         [4];
       logic        [      2:0] shift;
 
       // Operand steering
@@ -220,26 +222,29 @@ module jmd_sqrd_dp #(
           OP_Q:    chunk_a = 2'(2 * (s + LANE_COLS * int'(i_iss_chunk)));
           default: chunk_a = i_iss_chunk;
         endcase
-        col   = i_iss_col[s];
+        col = i_iss_col[s];
         row_a = ROW_W'(chunk_a) * ROW_W'(LANE_ROWS) + ROW_W'(l);
         use_b = (i_iss_op == OP_N && i_iss_chunk == 2'd0) || (i_iss_op == OP_Q && chunk_a == 2'd0);
         aa_re = a_re_r[row_a][col];
         aa_im = a_im_r[row_a][col];
         ab_re = use_b ? a_re_r[LANE_ROWS+l][col] : '0;
         ab_im = use_b ? a_im_r[LANE_ROWS+l][col] : '0;
-        qa_re = X_W'(q_re_r[row_a]);
-        qa_im = X_W'(q_im_r[row_a]);
+        qa_re = X_W'($signed(q_re_r[row_a]));
+        qa_im = X_W'($signed(q_im_r[row_a]));
+        qa_im_neg = -qa_im;
         rg_re = rg_re_r[i_iss_group][s];
         rg_im = rg_im_r[i_iss_group][s];
         s_col = COL_W'(2 * (LANE_COLS * int'(i_iss_chunk) + s));
         shift = i_iss_shift;
         case (i_iss_op)
+          // The subtracted product takes a negated q component, so the lane
+          // only ever adds
           OP_R: begin
-            x = '{qa_re, qa_im, qa_re, qa_im};
+            x = '{qa_re, qa_im, qa_re, qa_im_neg};
             y = '{Y_W'(aa_re), Y_W'(aa_im), Y_W'(aa_im), Y_W'(aa_re)};
           end
           OP_U: begin
-            x = '{qa_re, qa_im, qa_re, qa_im};
+            x = '{qa_re, qa_im_neg, qa_re, qa_im};
             y = '{rg_re, rg_im, rg_im, rg_re};
           end
           OP_Q: begin

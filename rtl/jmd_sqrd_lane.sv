@@ -1,9 +1,9 @@
 // One multiplier lane of the QR engine: four real 18 x 20 multipliers.
 //
-// The operands arrive already steered for the operation. Stage 1 registers
-// them, stage 2 multiplies, stage 3 forms the two complex sums (or squared
-// magnitudes), and the outputs are taken from whichever stage the operation
-// needs: rounded single products after stage 2 (q and R' scaling), the
+// The operands arrive already steered, and negated where a product is
+// subtracted. Stage 1 registers them, stage 2 multiplies, stage 3 adds the
+// products in pairs (complex sums or squared magnitudes), and the outputs are
+// taken from whichever stage the operation needs: rounded single products after stage 2 (q and R' scaling), the
 // updated working entry after stage 3, and the per-lane norm part in stage 4.
 module jmd_sqrd_lane #(
     parameter  int X_W    = 18,
@@ -32,9 +32,7 @@ module jmd_sqrd_lane #(
     output logic signed [SUM_W-1:0] o_norm_part
 );
 
-  // Operation codes, shared with jmd_sqrd_ctrl and jmd_sqrd_dp
-  localparam logic [OP_W-1:0] OP_R = 3'd0;
-  localparam logic [OP_W-1:0] OP_U = 3'd1;
+  // Operation code of q, shared with jmd_sqrd_ctrl and jmd_sqrd_dp
   localparam logic [OP_W-1:0] OP_Q = 3'd3;
 
   localparam int Q_SAT_W = jmd_pkg::Q_W;
@@ -118,26 +116,15 @@ module jmd_sqrd_lane #(
     end
   end
 
-  // Complex sums. A subtraction is an addition of the complement with a
-  // carry in, which we feed through an extra low bit so each sum stays one
-  // adder.
-  logic                     sub_re;
-  logic                     sub_im;
-  logic signed [ SUM_W-1:0] sum_re_r;
-  logic signed [ SUM_W-1:0] sum_im_r;
-  logic signed [PROD_W-1:0] addend_re;
-  logic signed [PROD_W-1:0] addend_im;
-  logic signed [   A_W-1:0] a3_re_r;
-  logic signed [   A_W-1:0] a3_im_r;
-
-  assign sub_re    = op2_r == OP_U;
-  assign sub_im    = op2_r == OP_R;
-  assign addend_re = sub_re ? ~prod_r[1] : prod_r[1];
-  assign addend_im = sub_im ? ~prod_r[3] : prod_r[3];
+  // Complex sums, or two squared magnitudes
+  logic signed [SUM_W-1:0] sum_re_r;
+  logic signed [SUM_W-1:0] sum_im_r;
+  logic signed [  A_W-1:0] a3_re_r;
+  logic signed [  A_W-1:0] a3_im_r;
 
   always_ff @(posedge i_clk) begin
-    sum_re_r <= SUM_W'(({SUM_W'(prod_r[0]), 1'b1} + {SUM_W'(addend_re), sub_re}) >> 1);
-    sum_im_r <= SUM_W'(({SUM_W'(prod_r[2]), 1'b1} + {SUM_W'(addend_im), sub_im}) >> 1);
+    sum_re_r <= SUM_W'(prod_r[0]) + SUM_W'(prod_r[1]);
+    sum_im_r <= SUM_W'(prod_r[2]) + SUM_W'(prod_r[3]);
     a3_re_r  <= a2_re_r;
     a3_im_r  <= a2_im_r;
   end

@@ -456,7 +456,9 @@ void Bench::drive() {
 // Outputs before the rising edge
 void Bench::sample() {
   if (!top_->i_rst_n) {
-    if (top_->o_wr_valid || top_->o_done || top_->o_hbuf_rd || top_->o_hbuf_free) {
+    // the reset is synchronous, so the outputs are quiet from its first edge on
+    if (reset_left_ < 4 &&
+        (top_->o_wr_valid || top_->o_done || top_->o_hbuf_rd || top_->o_hbuf_free)) {
       stats_.failures++;
       std::printf("FAIL seed %" PRIu64 " cycle %ld: output active during reset\n", seed_, cycle_);
     }

@@ -129,9 +129,17 @@ feature, with its reason.
   its cover points: no test issues a zero-column channel, 23 of the 63 mode,
   K and Nt combinations are never issued, and `llr_window` fails. It is not in
   CI yet.
-- `make formal` and `make mutants` are not in CI yet. The mutant table holds
-  30 deliberate test bugs; its runs take about an hour on two cores, which
-  does not fit the CI budget alongside the rest.
+- `make formal` and `make mutants` are not in CI yet. The mutant table
+  (`dv/mutants/mutants.tsv`) holds 30 deliberate test bugs, and its runs take
+  about an hour on two cores, which does not fit the CI budget alongside the
+  rest. It was run once, on a working tree whose three sorted-QR files
+  differed from the committed ones: 22 rows were killed, M18 (`jmd_sqrd_scalar`
+  saturation compare), M27 (`jmd_soft` hit flag reset value) and M28 (a
+  tile-count function of `jmd_ram_1r1w`, evaluated only at elaboration)
+  survived and have no new test yet, M17, M24 and M30 found their lines
+  changed, and the kills of M08 and M10 do not count because the context
+  testbench failed without them at that time. All of it has to be run again
+  on the committed tree.
 - An `EGR_RSV` write is checked against the pool only, so it can lower a
   reserve below the minimum of the configuration already in force.
 - The rank threshold (a squared norm below 64) sits near the rounding noise,
