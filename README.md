@@ -136,10 +136,11 @@ feature, with its reason.
   differed from the committed ones: 22 rows were killed, M18 (`jmd_sqrd_scalar`
   saturation compare), M27 (`jmd_soft` hit flag reset value) and M28 (a
   tile-count function of `jmd_ram_1r1w`, evaluated only at elaboration)
-  survived and have no new test yet, M17, M24 and M30 found their lines
-  changed, and the kills of M08 and M10 do not count because the context
-  testbench failed without them at that time. All of it has to be run again
-  on the committed tree.
+  survived and have no new test yet, M17, M24 and M30 were not run because
+  their lines had moved (the table now gives the new line numbers), and the
+  kills of M08 and M10 do not count because the context testbench failed
+  without them at that time. All of it has to be run again on the committed
+  tree.
 - An `EGR_RSV` write is checked against the pool only, so it can lower a
   reserve below the minimum of the configuration already in force.
 - The rank threshold (a squared norm below 64) sits near the rounding noise,
