@@ -78,10 +78,10 @@ make lint test elab
 | `make accuracy` | SER sweep of the bit-exact against the double model (about 5 minutes) |
 | `make mutants` | runs the mutant table |
 | `make syn-stage` | synthesis and slow-corner timing of one level stage |
-| `make synth`, `make pnr` | full synthesis, and the reduced build through layout |
+| `make coverage` | line, branch and cover-point coverage of the top-level tests |
 
 Verilator 5.052, slang, Yosys, Verible, g++ and Python 3 with NumPy are
-needed. The OpenROAD flow with ASAP7 is needed for the `syn` targets only.
+needed. The OpenROAD flow with ASAP7 is needed for `make syn-stage` only.
 
 ## Measured results
 
@@ -152,7 +152,8 @@ feature, with its reason.
   and costs about 1,600 flops each.
 - `jmd_rot` uses three-operand adds in some stages and multiplies the Q^H
   macro output without a register in between. Its timing has not been run.
-- Timing has been run after synthesis for the level stage, `jmd_sched` and
-  `jmd_ctx` only. See `make synth` and `make pnr` for the state of the rest.
+- Only the level stage has a committed timing run (`make syn-stage`). There
+  is no `make synth` or `make pnr` yet, so the whole design has not been
+  synthesized, timed or laid out from this tree.
 - CI takes well over the ten minutes it aims at, mostly to compile the
   full-build top for the harness.
