@@ -48,7 +48,7 @@ RTL is hand-written SystemVerilog for ASAP7.
 
 The specification is in `doc/`: `interface.rst` (ports, registers,
 arithmetic), `units.rst` (internal interfaces), `architecture.rst`,
-`design_review.rst`, `model.rst` and the verification notes. The C register
+`design_review.rst`, `model.rst` and `coverage.rst`. The C register
 header is `sw/jmd_regs.h`.
 
 ## Layout
@@ -59,8 +59,8 @@ header is `sw/jmd_regs.h`.
 | `dv/model/` | bit-exact and double-precision C++ models, NumPy QR cross-check, accuracy sweep |
 | `dv/tb/`, `dv/harness/` | top-level C++ Verilator harness and its tests |
 | `dv/unit/` | unit testbenches |
-| `dv/formal/`, `dv/coverage/`, `dv/mutants/` | proofs, coverage flow, mutant table |
-| `syn/` | flow configuration, SDC, synthesis and layout scripts |
+| `dv/coverage/`, `dv/mutants/` | coverage flow, mutant table |
+| `syn/` | elaboration script and the level-stage timing flow |
 
 ## Running
 
