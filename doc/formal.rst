@@ -1,0 +1,248 @@
+Juvisy-MUD formal verification
+==============================
+
+Six units hold the properties that random simulation is most likely to miss.
+The FIFO must lose, duplicate and reorder nothing, the round-robin arbiter
+must grant one requester and serve every request in bounded time, and the
+page pool shared by ``jmd_ingress`` and ``jmd_egress`` must give each page to
+one owner at a time. The channel-state bank must take only legal transitions
+and keep its release flags right, the bitonic merge of ``jmd_bmrg`` must
+return a sorted list drawn from its inputs, and the AXI read master must never
+reuse an ID that is still outstanding. We prove each of them with SymbiYosys
+at small parameters and check the same properties as concurrent SVA in a
+Verilator testbench with random stimulus.
+
+Every proof wraps its unit in a harness module named after its file
+(``fifo_props`` in ``dv/formal/fifo_props.sv`` and so on) whose inputs are
+free. The harness forces reset in the first cycle and leaves ``i_rst_n`` free
+afterwards, so a reset may hit at any point of the traffic. Yosys takes only
+immediate assertions, so each property is a single boolean expression, with
+small counters and shadow copies in the harness where a property spans
+several cycles. The units are read with ``SYNTHESIS`` defined, which leaves
+out their own concurrent assertions. Those still run in the Verilator
+testbench.
+
+Running
+-------
+
+``make formal`` runs every proof task and then the SVA testbench. Outputs go
+to ``$(BUILD)/formal``, with one SymbiYosys work folder per task
+(``fifo_flops``, ``arb_n4`` and so on), its log, and ``sva/`` for the
+Verilator build. A task passes only when SymbiYosys returns 0 and its
+``status`` file reads PASS, so FAIL, ERROR, UNKNOWN, TIMEOUT or a missing
+status stops the build. Each task has a limit of 240 s inside SymbiYosys and
+300 s around it. A single task runs as ``make formal-<file>-<task>``, for
+example ``make formal-pool-pages8``, and the testbench alone as
+``make formal-sva``.
+
+Proofs
+------
+
+Every proof below is unbounded. ``abc pdr`` finds its own inductive
+invariant. The ``smtbmc`` tasks use k-induction at the depth given, which
+also covers every later cycle. The times are wall-clock seconds from one
+serial ``make formal`` on the shared build machine, which took 198 s in all
+(119 s with ``make -j2 formal``). About 35 s of that is the Verilator build.
+
+============== ================= =============================== =============== ================= ====== =======
+task           unit              sizes                           engine          kind              result seconds
+============== ================= =============================== =============== ================= ====== =======
+fifo-flops     jmd_fifo          DEPTH 4, WIDTH 8 (flops)        abc pdr         unbounded         proved 7
+fifo-ram       jmd_fifo          DEPTH 4, WIDTH 1025 (RAM)       smtbmc bitwuzla unbounded, k = 1  proved 77
+arb-n4         jmd_rr_arb        N 4                             abc pdr         unbounded         proved 0
+arb-n3         jmd_rr_arb        N 3                             abc pdr         unbounded         proved 0
+pool-pages8    jmd_page_pool     8 pages, 4 owners, 1 free port  smtbmc yices    unbounded, k = 1  proved 43
+bank-stores3   jmd_chst_bank     3 stores                        abc pdr         unbounded         proved 0
+merge-n2_keep4 jmd_bitonic_merge N 2, KEEP 4, no register        smtbmc yices    unbounded, k = 4  proved 0
+merge-n4_keep4 jmd_bitonic_merge N 4, KEEP 4, one register       smtbmc yices    unbounded, k = 4  proved 1
+merge-n4_keep8 jmd_bitonic_merge N 4, KEEP 8, two registers      smtbmc yices    unbounded, k = 4  proved 2
+merge-n8_keep8 jmd_bitonic_merge N 8, KEEP 8, two registers      smtbmc yices    unbounded, k = 4  proved 22
+axi-ctx4       jmd_axi_rd        reduced build (4 contexts), 8   smtbmc bitwuzla unbounded, k = 1  proved 9
+                                 trackers, 2-bit tag
+============== ================= =============================== =============== ================= ====== =======
+
+WIDTH 1025 is the narrowest word that makes a 4-deep ``jmd_fifo`` use its RAM
+and output buffer. N 8 with KEEP 8 is the merge that ``jmd_bmrg`` uses in the
+reduced build (K_MAX 8). The full build also merges 8 into 16, and that
+layer is proved at the smaller sizes N 2 and N 4. Records have 5-bit keys and
+2 bits of payload.
+
+Properties
+----------
+
+The names are those of the immediate assertions in ``dv/formal/*_props.sv``.
+The concurrent forms in ``dv/formal/*_sva.sv`` carry the same names with an
+``a_`` prefix.
+
+==================== ================= ==================================================================
+property             unit              meaning
+==================== ================= ==================================================================
+p_count              jmd_fifo          ``o_count`` equals pushes minus pops since reset
+p_full               jmd_fifo          ``o_push_ready`` is low exactly when DEPTH words are held
+p_empty              jmd_fifo (flops)  ``o_pop_valid`` is high exactly when a word is held
+p_valid_held         jmd_fifo (RAM)    ``o_pop_valid`` is high only while a word is held
+p_valid_latency      jmd_fifo (RAM)    a held word reaches the output within three cycles of its push
+p_first_word         jmd_fifo          a marked word is at the head, unchanged, once all words ahead left
+p_second_word        jmd_fifo          the same for a second word marked later while the first is queued
+p_onehot             jmd_rr_arb        at most one grant
+p_subset             jmd_rr_arb        only requesters are granted
+p_work_conserving    jmd_rr_arb        some request is granted whenever there is one
+p_index              jmd_rr_arb        ``o_grant_idx`` names the granted requester
+p_passed             jmd_rr_arb        a held request is passed over by at most N-1 advances
+p_waited             jmd_rr_arb        with ``i_advance`` high, a held request is granted within N cycles
+p_candidate_free     jmd_page_pool     the offered page is not held, so no page is handed out twice
+p_candidate_lowest   jmd_page_pool     the offered page is the lowest free one
+p_none_lost          jmd_page_pool     a page is offered whenever one is free
+p_free_count         jmd_page_pool     ``o_free_count`` equals the pages not held
+p_free_map           jmd_page_pool     the free map equals the shadow map after every alloc, free and flush
+p_page_owner         jmd_page_pool     every held page records the owner that took it
+p_owner_count        jmd_page_pool     each owner's page count equals the pages it holds
+p_from_free          jmd_chst_bank     FREE goes only to LOADING
+p_from_loading       jmd_chst_bank     LOADING goes only to READY, or to FREE on a flush
+p_from_ready         jmd_chst_bank     READY goes only to DRAINING, or to FREE on a flush
+p_from_draining      jmd_chst_bank     DRAINING never goes to READY
+p_ready_after_done   jmd_chst_bank     READY is entered only from LOADING with ``i_done``
+p_ready_cleared      jmd_chst_bank     every release flag is clear on entering READY
+p_free_released      jmd_chst_bank     every release flag is set in FREE
+p_free_after_release jmd_chst_bank     DRAINING goes to FREE only once every store is released
+p_release_set        jmd_chst_bank     a flag is set only by its ``i_release`` or a flush
+p_release_cleared    jmd_chst_bank     flags are cleared only by ``i_done`` in LOADING
+p_writable_loading   jmd_chst_bank     a store is writable only in LOADING
+p_no_overwrite       jmd_chst_bank     no store is writable and readable at once
+p_info_load          jmd_chst_bank     a taken load stores its sequence number, length and mode
+p_info_held          jmd_chst_bank     those fields hold until the next taken load
+p_sorted             jmd_bitonic_merge keys rise strictly along the output list
+p_from_inputs        jmd_bitonic_merge every output record is one of the input records
+p_smallest_kept      jmd_bitonic_merge every input record with a key up to the last output key is kept
+p_id_unique          jmd_axi_rd        an accepted ARID is not open on the interconnect
+p_address_granted    jmd_axi_rd        every accepted address belongs to a granted request, in order
+p_queue_bound        jmd_axi_rd        at most two granted requests wait for ``ARREADY``
+p_grant_onehot       jmd_axi_rd        at most one grant per cycle
+p_grant_requested    jmd_axi_rd        only requesting contexts are granted
+p_quiesce_no_grant   jmd_axi_rd        nothing is granted under QUIESCE
+p_quiesced_idle      jmd_axi_rd        ``o_quiesced`` means no read is waiting or open
+p_limit              jmd_axi_rd        a context is granted only below its limit of the cycle before
+p_reads_busy         jmd_axi_rd        ``o_ctx_reads`` is high while the context has a read outstanding
+p_beat_once          jmd_axi_rd        every beat from the interconnect leaves two cycles later
+p_beat_only          jmd_axi_rd        no other beat leaves
+p_beat_request       jmd_axi_rd        each beat carries the context, tag and beat index of its request
+==================== ================= ==================================================================
+
+In the FIFO harness any push can be marked, and a later one too while the
+first is still queued. Each marked word records how many words are ahead of
+it, so a lost, repeated or reordered word shows up as the wrong data at the
+head. For the merge, ``p_sorted`` and ``p_from_inputs`` with unique keys make
+the output a subset of the inputs with no record twice, and
+``p_smallest_kept`` makes it the KEEP smallest. With KEEP = 2N this is a
+sorted permutation.
+
+The RAM build of the FIFO and the AXI master need help to close by
+induction. Their harnesses add ``h_*`` invariants. For the FIFO they place
+each marked word in the output buffer, in the RAM read register or in the RAM
+and tie the pointers and counts together. For the AXI master they put every
+busy tracker in exactly one place (address queue, open on the interconnect,
+or last beat in the read register) and tie the tracker fields and the
+per-context counts to the harness. These invariants are proved along with the
+properties but are not repeated as SVA, since the units' own assertions cover
+the counts in simulation.
+
+Assumptions
+-----------
+
+The FIFO, the arbiter and the bank take any input sequence. The bank proof
+includes commands that ``jmd_chst`` never sends, such as a done while READY.
+The other harnesses constrain their inputs as follows.
+
+================= ===================================================================================
+unit              assumption
+================= ===================================================================================
+jmd_page_pool     a page is allocated only while ``o_alloc_valid`` is high
+jmd_page_pool     only a held page is freed, never one owned by the owner being flushed
+jmd_page_pool     a flush and an allocation never name the same owner in one cycle
+jmd_page_pool     owners are below OWNERS
+jmd_bitonic_merge both input lists ascend and all 2N keys are different
+jmd_axi_rd        read data comes only on an ID whose address was accepted and whose last beat is
+                  still to come
+================= ===================================================================================
+
+These are the rules the units' users keep, as the pool's and the merge's own
+comments and assertions state them. That a freed page was held is therefore
+assumed here, not proved, and the pool's own ``a_free_held`` checks it in the
+ingress and egress tests. Whether ``jmd_ingress`` and ``jmd_egress`` keep the
+pool rules is not proved here. In the AXI proof every request field, the
+limits, QUIESCE, the flushes, ``ARREADY`` and the order and interleaving of
+read data are free.
+
+The AXI master registers its limit check, so a new ``AXI_LIMIT`` applies from
+the cycle after it arrives, and ``p_limit`` compares against the limit of the
+previous cycle. In the cycle in which a lower limit arrives, a context that
+already holds that many reads can still be granted one more.
+
+SVA in Verilator
+----------------
+
+``tb_formal_sva`` runs every unit at the proof sizes for 40,000 cycles with
+the concurrent checkers attached and a random reset about once every 1,000
+cycles. The testbench uses the full build's package, so the AXI master there
+has 16 contexts. A failing assertion stops the run. The FIFOs see fill, drain
+and balanced phases with random marks, the arbiters hold their requests until
+granted, the pool gets random legal allocations, frees and flushes, the merge
+gets fresh sorted lists every cycle, and the AXI master faces a random
+interconnect that returns interleaved bursts in any order. Because the bank's
+own assertions describe how ``jmd_chst`` drives it, the testbench sends it
+only such commands. The run ends with a count of the situations the checks
+need (marked words popped, full FIFOs, longest arbiter waits, flushes of held
+pages, bank transitions, merge checks, requests at the AXI limit, quiesced
+cycles and interleaved bursts) and fails if any count is zero.
+
+Fault probes
+------------
+
+To show that the checks can fail, we planted one-line faults in copies of the
+units and ran the affected proofs and the SVA testbench on each copy. Where
+the proof stopped at UNKNOWN because an induction helper broke first, a
+bounded run without the helpers confirmed a reachable failure of a property.
+The SVA testbench ran twice, once as in ``make formal`` and once with the
+units' own assertions left out, so that each catch can be credited to the
+checkers here. The table names the first failure of each run.
+
+=========================== =========================================== ====================================================================== ========================== =======================
+fault                       change                                      proof                                                                  SVA run                    SVA, own assertions out
+=========================== =========================================== ====================================================================== ========================== =======================
+FIFO read pointer stuck     flops ``rd_ptr_r`` kept on a pop            fifo-flops FAIL p_first_word, step 3                                   a_id_unique (AXI bench)    a_id_unique (AXI bench)
+FIFO count ignores pops     ``count_nxt`` without ``- pop``             fifo-flops FAIL p_count, step 3, fifo-ram bounded FAIL p_count, step 5 a_count                    a_count
+buffer read pointer stuck   ``buffer_rd_r`` kept on a pop               fifo-ram bounded FAIL p_first_word, step 5                             a_first_word               a_first_word
+prefetch overruns buffer    ``<`` to ``<=`` in the fetch condition      fifo-ram bounded FAIL p_first_word, step 6                             a_buffer_range (own)       a_first_word
+output valid late           ``o_pop_valid`` needs two buffered words    fifo-ram bounded FAIL p_valid_latency, step 4                          a_valid_latency            a_valid_latency
+arbiter mask keeps grant    mask update without the granted bit         arb-n4 FAIL p_waited, step 6, arb-n3 step 5                            a_passed                   a_passed
+arbiter grants all          ``o_grant = candidates``                    arb-n4 FAIL p_index, step 1                                            a_onehot                   a_onehot
+flush frees other owners    ``==`` to ``!=`` in ``flush_mask``          pool-pages8 bounded FAIL p_candidate_free, step 3                      a_free_not_flushed (own)   a_free_map
+owner count kept on free    ``- freed`` left out                        pool-pages8 bounded FAIL p_owner_count, step 3                         a_owner_count              a_owner_count
+stale candidate             candidate from ``free_r``, not ``free_nxt`` pool-pages8 bounded FAIL p_candidate_free, step 2                      a_candidate_free (own)     a_candidate_free
+done keeps flags            ``released_nxt = released_r`` on done       bank-stores3 FAIL p_ready_cleared, step 3                              a_ready_cleared            a_ready_cleared
+bank freed early            ``&released_nxt`` to ``|released_nxt``      bank-stores3 FAIL p_free_after_release, step 5                         a_free_released            a_free_released
+READY without done          ``i_done || &released_r``                   bank-stores3 FAIL p_ready_after_done, step 3                           a_ready_after_done         a_ready_after_done
+merge pairs not flipped     ``i_b[N-1-i]`` to ``i_b[i]``                merge-n2_keep4 FAIL p_sorted, step 0, merge-n4_keep8 step 2            a_sorted                   a_sorted
+merge keeps larger          ``>`` to ``<`` in the KEEP = N layer        merge-n4_keep4 FAIL p_smallest_kept, step 1                            a_smallest_kept            a_smallest_kept
+busy tracker picked         ``!trk_busy_r[t]`` to ``trk_busy_r[t]``     axi-ctx4 bounded FAIL p_id_unique, step 4                              a_grant_tracker_free (own) a_id_unique
+limit off by one            ``<`` to ``<=`` in ``below_limit_r``        axi-ctx4 bounded FAIL p_limit, step 2                                  a_limit (own)              a_limit
+tag of the wrong tracker    ``trk_tag_r[trk_free_idx]`` on a beat       axi-ctx4 bounded FAIL p_beat_request, step 6                           a_beat_request             a_beat_request
+completion to wrong context ``arb_grant_idx`` in place of ``r_ctx``     axi-ctx4 bounded FAIL p_reads_busy, step 6                             a_reads_busy               a_reads_busy
+=========================== =========================================== ====================================================================== ========================== =======================
+
+Every proof that stopped at UNKNOWN is marked as bounded in the table, with
+the property that the bounded run found violated. The FIFO read pointer fault
+first shows up in the AXI bench, whose address queue is a ``jmd_fifo``. Run
+past that first failure, the FIFO bench fails ``a_first_word`` and
+``a_second_word`` as well. ``(own)`` marks an assertion of the unit itself.
+
+Known limits
+------------
+
+* ``jmd_page_pool`` is proved with one free port, as both users build it. A
+  run with two free ports did not finish within 240 s.
+* The drop and error marking of the AXI master (``o_beat_drop``,
+  ``o_beat_error``) and its 4 KB rule are not among the properties.
+* ``jmd_bmrg`` is covered through its merge network only. Its tree, frame
+  schedule and path gather are not proved. A merge of N 8 into KEEP 16, as in
+  the full build, did not finish within 240 s.

@@ -1,0 +1,22 @@
+rtl/jmd_pkg.sv
+rtl/common/jmd_ram_1r1w.sv
+rtl/common/jmd_fifo.sv
+rtl/common/jmd_rr_arb.sv
+rtl/jmd_page_pool.sv
+rtl/jmd_chst_bank.sv
+rtl/jmd_merge_cell.sv
+rtl/jmd_bitonic_merge.sv
+rtl/jmd_axi_rd.sv
+dv/formal/fifo_sva.sv
+dv/formal/arb_sva.sv
+dv/formal/pool_sva.sv
+dv/formal/bank_sva.sv
+dv/formal/merge_sva.sv
+dv/formal/axi_sva.sv
+dv/formal/tb_formal_reset.sv
+dv/formal/tb_formal_fifo.sv
+dv/formal/tb_formal_arb.sv
+dv/formal/tb_formal_pool.sv
+dv/formal/tb_formal_bank.sv
+dv/formal/tb_formal_merge.sv
+dv/formal/tb_formal_axi.sv

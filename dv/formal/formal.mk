@@ -1,0 +1,56 @@
+# Formal proofs (SymbiYosys) and their concurrent SVA in Verilator
+
+FORMAL_DIR := dv/formal
+FORMAL_OUT = $(BUILD)/formal
+
+# Proofs as <sby file>-<task>
+FORMAL_PROOFS := \
+	fifo-flops fifo-ram \
+	arb-n4 arb-n3 \
+	pool-pages8 \
+	bank-stores3 \
+	merge-n2_keep4 merge-n4_keep4 merge-n4_keep8 merge-n8_keep8 \
+	axi-ctx4
+
+# Every sby file sets its own timeout, and this one catches a hung tool
+FORMAL_TIMEOUT := 300
+FORMAL_TOOLS := sby yosys yosys-smtbmc yosys-abc yices-smt2 bitwuzla
+
+.PHONY: formal formal-sva
+
+formal: $(FORMAL_PROOFS:%=formal-%) formal-sva
+	@echo "proof                 status   seconds"
+	@for proof in $(FORMAL_PROOFS); do \
+		dir=$(FORMAL_OUT)/$${proof/-/_}; \
+		read -r status rest < $$dir/status; \
+		seconds=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $$dir/logfile.txt | tail -n 1); \
+		printf '%-21s %-8s %s\n' $$proof $$status $$seconds; \
+	done
+
+# One sby task. It passes only on return code 0 with PASS in the status file,
+# so FAIL, ERROR, UNKNOWN, TIMEOUT and a missing status all stop the build.
+formal-%: FORCE
+	@for tool in $(FORMAL_TOOLS); do $(call require,$$tool); done
+	@$(call require_file,$(FORMAL_DIR)/$(firstword $(subst -, ,$*)).sby)
+	mkdir -p $(FORMAL_OUT)
+	rc=0; TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f -j 1 \
+		--prefix $(FORMAL_OUT)/$(firstword $(subst -, ,$*)) \
+		$(FORMAL_DIR)/$(firstword $(subst -, ,$*)).sby $(word 2,$(subst -, ,$*)) \
+		> $(FORMAL_OUT)/$*.log 2>&1 || rc=$$?; \
+	status=$(FORMAL_OUT)/$(subst -,_,$*)/status; \
+	grep -h 'DONE\|failed assertion\|counterexample' $(FORMAL_OUT)/$*.log || true; \
+	if [ $$rc -ne 0 ] || ! grep -q '^PASS' $$status 2> /dev/null; then \
+		echo "error: formal-$* did not pass (sby return code $$rc)" >&2; exit 1; \
+	fi
+
+# Concurrent SVA of the same properties under random stimulus
+formal-sva: FORCE
+	@$(call require,verilator)
+	mkdir -p $(FORMAL_OUT)/sva
+	verilator --binary --timing $(VERILATOR_SIM_FLAGS) \
+		-f $(FORMAL_DIR)/files.f $(FORMAL_DIR)/tb_formal_sva.sv --top-module tb_formal_sva \
+		--Mdir $(FORMAL_OUT)/sva -o sim > $(FORMAL_OUT)/sva/build.log 2>&1 \
+		|| { tail -n 40 $(FORMAL_OUT)/sva/build.log; exit 1; }
+	$(FORMAL_OUT)/sva/sim $(SIM_RUN_FLAGS) 2>&1 | tee $(FORMAL_OUT)/sva/sim.log
+	grep -qx PASS $(FORMAL_OUT)/sva/sim.log && ! grep -q 'FAIL\|Error' $(FORMAL_OUT)/sva/sim.log \
+		|| { echo "error: formal-sva failed" >&2; exit 1; }

@@ -1,0 +1,174 @@
+// Random-stimulus testbench for the concurrent forms of the formal properties
+module tb_formal_sva;
+  import jmd_pkg::*;
+
+  localparam int CYCLES = 40000;
+
+  logic clk;
+  int   fifo_marked;
+  int   fifo_full;
+  int   ram_marked;
+  int   ram_full;
+  int   arb_longest;
+  int   steady_longest;
+  int   odd_longest;
+  int   pool_flushed;
+  int   pool_empty;
+  int   bank_ready;
+  int   bank_freed;
+  int   bank_reloaded;
+  int   merge_checked   [4];
+  int   axi_at_limit;
+  int   axi_quiesced;
+  int   axi_interleaved;
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  tb_formal_fifo #(
+      .WIDTH(8),
+      .DEPTH(4)
+  ) u_fifo (
+      .i_clk   (clk),
+      .o_marked(fifo_marked),
+      .o_full  (fifo_full)
+  );
+
+  tb_formal_fifo #(
+      .WIDTH(1025),
+      .DEPTH(4)
+  ) u_fifo_ram (
+      .i_clk   (clk),
+      .o_marked(ram_marked),
+      .o_full  (ram_full)
+  );
+
+  tb_formal_arb #(
+      .N     (4),
+      .STEADY(1'b0)
+  ) u_arb (
+      .i_clk    (clk),
+      .o_longest(arb_longest)
+  );
+
+  tb_formal_arb #(
+      .N     (4),
+      .STEADY(1'b1)
+  ) u_arb_steady (
+      .i_clk    (clk),
+      .o_longest(steady_longest)
+  );
+
+  tb_formal_arb #(
+      .N     (3),
+      .STEADY(1'b1)
+  ) u_arb_odd (
+      .i_clk    (clk),
+      .o_longest(odd_longest)
+  );
+
+  tb_formal_pool #(
+      .PAGES (8),
+      .OWNERS(4)
+  ) u_pool (
+      .i_clk    (clk),
+      .o_flushed(pool_flushed),
+      .o_empty  (pool_empty)
+  );
+
+  tb_formal_bank #(
+      .STORES(3)
+  ) u_bank (
+      .i_clk     (clk),
+      .o_ready   (bank_ready),
+      .o_freed   (bank_freed),
+      .o_reloaded(bank_reloaded)
+  );
+
+  tb_formal_merge #(
+      .N         (2),
+      .KEEP      (4),
+      .LAYER_BASE(0),
+      .REG_LAST  (1'b0)
+  ) u_merge_2_4 (
+      .i_clk    (clk),
+      .o_checked(merge_checked[0])
+  );
+
+  tb_formal_merge #(
+      .N         (4),
+      .KEEP      (8),
+      .LAYER_BASE(2),
+      .REG_LAST  (1'b1)
+  ) u_merge_4_8 (
+      .i_clk    (clk),
+      .o_checked(merge_checked[1])
+  );
+
+  tb_formal_merge #(
+      .N         (4),
+      .KEEP      (4),
+      .LAYER_BASE(0),
+      .REG_LAST  (1'b1)
+  ) u_merge_4_4 (
+      .i_clk    (clk),
+      .o_checked(merge_checked[2])
+  );
+
+  tb_formal_merge #(
+      .N         (8),
+      .KEEP      (8),
+      .LAYER_BASE(0),
+      .REG_LAST  (1'b1)
+  ) u_merge_8_8 (
+      .i_clk    (clk),
+      .o_checked(merge_checked[3])
+  );
+
+  tb_formal_axi #(
+      .TAG_W(2)
+  ) u_axi (
+      .i_clk        (clk),
+      .o_at_limit   (axi_at_limit),
+      .o_quiesced   (axi_quiesced),
+      .o_interleaved(axi_interleaved)
+  );
+
+  // Every check must have had work to do
+  function automatic bit exercised(string name, int hits);
+    $display("%-28s %0d", name, hits);
+    return hits > 0;
+  endfunction
+
+  initial begin
+    bit ok;
+
+    repeat (CYCLES) @(posedge clk);
+    ok = 1'b1;
+    ok &= exercised("fifo marked words", fifo_marked);
+    ok &= exercised("fifo full cycles", fifo_full);
+    ok &= exercised("ram fifo marked words", ram_marked);
+    ok &= exercised("ram fifo full cycles", ram_full);
+    ok &= exercised("arb longest waits", arb_longest);
+    ok &= exercised("steady arb longest waits", steady_longest);
+    ok &= exercised("three-way arb longest waits", odd_longest);
+    ok &= exercised("pool flushes of pages", pool_flushed);
+    ok &= exercised("pool empty cycles", pool_empty);
+    ok &= exercised("bank LOADING to READY", bank_ready);
+    ok &= exercised("bank DRAINING to FREE", bank_freed);
+    ok &= exercised("bank DRAINING to LOADING", bank_reloaded);
+    for (int i = 0; i < 4; i++) begin
+      ok &= exercised($sformatf("merge %0d checks", i), merge_checked[i]);
+    end
+    ok &= exercised("axi requests at the limit", axi_at_limit);
+    ok &= exercised("axi quiesced cycles", axi_quiesced);
+    ok &= exercised("axi interleaved bursts", axi_interleaved);
+    if (ok) begin
+      $display("PASS");
+    end else begin
+      $display("FAIL: a check was never exercised");
+    end
+    $finish;
+  end
+
+endmodule

@@ -59,7 +59,7 @@ header is `sw/jmd_regs.h`.
 | `dv/model/` | bit-exact and double-precision C++ models, NumPy QR cross-check, accuracy sweep |
 | `dv/tb/`, `dv/harness/` | top-level C++ Verilator harness and its tests |
 | `dv/unit/` | unit testbenches |
-| `dv/coverage/`, `dv/mutants/` | coverage flow, mutant table |
+| `dv/formal/`, `dv/coverage/`, `dv/mutants/` | proofs, coverage flow, mutant table |
 | `syn/` | elaboration script and the level-stage timing flow |
 
 ## Running
@@ -79,6 +79,7 @@ make lint test elab
 | `make mutants` | runs the mutant table |
 | `make syn-stage` | synthesis and slow-corner timing of one level stage |
 | `make coverage` | line, branch and cover-point coverage of the top-level tests |
+| `make formal` | SymbiYosys proofs at small sizes and the same properties as SVA in Verilator |
 
 Verilator 5.052, slang, Yosys, Verible, g++ and Python 3 with NumPy are
 needed. The OpenROAD flow with ASAP7 is needed for `make syn-stage` only.
@@ -129,7 +130,9 @@ feature, with its reason.
   its cover points: no test issues a zero-column channel, 23 of the 63 mode,
   K and Nt combinations are never issued, and `llr_window` fails. It is not in
   CI yet.
-- `make formal` and `make mutants` are not in CI yet. The mutant table
+- `make formal` passes (11 unbounded proofs of the FIFO, arbiter, page pool,
+  bank state machine, merge network and AXI tracker, see `doc/formal.rst`)
+  but is not in CI yet. `make mutants` is not in CI either. The mutant table
   (`dv/mutants/mutants.tsv`) holds 30 deliberate test bugs, and its runs take
   about an hour on two cores, which does not fit the CI budget alongside the
   rest. It was run once, on a working tree whose three sorted-QR files
