@@ -4,14 +4,13 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <cstdlib>
 
 namespace tb {
 
-namespace {
-
 using jmd::Mode;
 
-Mode make_mode(int nr, int nt, int mod, int k, int scale = 16, int clamp = 127) {
+Mode make_mode(int nr, int nt, int mod, int k, int scale, int clamp) {
   Mode m;
   m.nr = nr;
   m.nt = nt;
@@ -36,7 +35,7 @@ Mode random_mode(Harness &h) {
   return m;
 }
 
-Channel random_channel(Harness &h, double snr_lo = 0, double snr_hi = 25) {
+Channel random_channel(Harness &h, double snr_lo, double snr_hi) {
   Channel ch;
   ch.snr_db = snr_lo + (snr_hi - snr_lo) * std::uniform_real_distribution<double>(0, 1)(h.env.rng());
   ch.h_rms = 0.3 + 0.9 * std::uniform_real_distribution<double>(0, 1)(h.env.rng());
@@ -70,6 +69,8 @@ void clear_stats(Harness &h, int ctx) {
   h.regs.write(reg::ctx(ctx, reg::kStatClr), 1);
   h.sent_counts[ctx] = Harness::Counts{};
 }
+
+namespace {
 
 // Steady-state rate from block completions: (cycles, vectors) between two completions
 struct RateWindow {
@@ -930,8 +931,8 @@ void test_regs(Harness &h) {
 
 }  // namespace
 
-const std::map<std::string, TestFn> &tests() {
-  static const std::map<std::string, TestFn> registry = {
+std::map<std::string, TestFn> &test_registry() {
+  static std::map<std::string, TestFn> registry = {
       {"smoke", test_smoke},
       {"modes", test_modes},
       {"exhaustive", test_exhaustive},
@@ -952,6 +953,15 @@ const std::map<std::string, TestFn> &tests() {
       {"llr_window", test_llr_window},
   };
   return registry;
+}
+
+const std::map<std::string, TestFn> &tests() { return test_registry(); }
+
+TestRegistration::TestRegistration(const char *name, TestFn fn) {
+  if (!test_registry().emplace(name, fn).second) {
+    std::fprintf(stderr, "Error: test %s registered twice\n", name);
+    std::abort();
+  }
 }
 
 }  // namespace tb

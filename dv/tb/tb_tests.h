@@ -1,4 +1,4 @@
-// Test registry
+// Test registry and helpers shared by the test files
 #pragma once
 #include <map>
 #include <string>
@@ -9,5 +9,20 @@ namespace tb {
 
 using TestFn = void (*)(Harness &);
 const std::map<std::string, TestFn> &tests();
+
+// A test file outside tb_tests.cpp adds its tests with a file-scope
+// TestRegistration object each.
+struct TestRegistration {
+  TestRegistration(const char *name, TestFn fn);
+};
+
+jmd::Mode make_mode(int nr, int nt, int mod, int k, int scale = 16, int clamp = 127);
+jmd::Mode random_mode(Harness &h);
+Channel random_channel(Harness &h, double snr_lo = 0, double snr_hi = 25);
+CtxSetup setup_of(const jmd::Mode &m);
+std::string mode_text(const jmd::Mode &m);
+uint32_t read_ctx(Harness &h, int ctx, uint32_t offset);
+void wait_pending_clear(Harness &h, int ctx);
+void clear_stats(Harness &h, int ctx);
 
 }  // namespace tb
