@@ -12,9 +12,11 @@ TB_RTL := $(wildcard rtl/*.sv rtl/*.f rtl/common/*.sv rtl/common/*.f) $(WAIVERS)
 TB_CDEFINE_full :=
 TB_CDEFINE_reduced := -DJMD_REDUCED
 
-TOP_TESTS := smoke modes exhaustive noiseless_qam bank_reuse rate_one_ctx latency global_reset burst \
+# Other fragments in dv/harness/ (read before this one) add their own tests
+# to TOP_TESTS and TOP_TESTS_REDUCED.
+TOP_TESTS += smoke modes exhaustive noiseless_qam bank_reuse rate_one_ctx latency global_reset burst \
 	multi withhold axi_error ctx_reset drain reconfig protocol regs llr_window
-TOP_TESTS_REDUCED := smoke modes noiseless_qam burst multi withhold axi_error global_reset ctx_reset \
+TOP_TESTS_REDUCED += smoke modes noiseless_qam burst multi withhold axi_error global_reset ctx_reset \
 	drain reconfig protocol regs llr_window
 
 HARNESS_TESTS += top-selftest $(TOP_TESTS:%=top-%) $(TOP_TESTS_REDUCED:%=top-reduced-%)
