@@ -27,45 +27,59 @@ Running
 
 ``make formal`` runs every proof task and then the SVA testbench. Outputs go
 to ``$(BUILD)/formal``, with one SymbiYosys work folder per task
-(``fifo_flops``, ``arb_n4`` and so on), its log, and ``sva/`` for the
-Verilator build. A task passes only when SymbiYosys returns 0 and its
-``status`` file reads PASS, so FAIL, ERROR, UNKNOWN, TIMEOUT or a missing
-status stops the build. Each task has a limit of 240 s inside SymbiYosys and
-300 s around it. A single task runs as ``make formal-<file>-<task>``, for
-example ``make formal-pool-pages8``, and the testbench alone as
-``make formal-sva``.
+(``fifo_flops``, ``arb_n4`` and so on), its log, ``summary.txt`` with the
+table that the target prints at the end, and ``sva-legal/`` and
+``sva-stray/`` for the two Verilator builds. A task passes only when
+SymbiYosys returns 0 and its ``status`` file reads PASS, so FAIL, ERROR,
+UNKNOWN, TIMEOUT or a missing status stops the build. Each task has a limit of
+600 s inside SymbiYosys and 660 s around it. A single task runs as
+``make formal-<file>-<task>``, for example ``make formal-pool-pages8``, and
+the testbench alone as ``make formal-sva``.
 
 Proofs
 ------
 
 Every proof below is unbounded. ``abc pdr`` finds its own inductive
 invariant. The ``smtbmc`` tasks use k-induction at the depth given, which
-also covers every later cycle. The times are wall-clock seconds from one
-serial ``make formal`` on the shared build machine, which took 198 s in all
-(119 s with ``make -j2 formal``). About 35 s of that is the Verilator build.
+also covers every later cycle. No task runs in bounded mode, and a task that
+ends undecided fails ``make formal``. The times are wall-clock seconds as
+``make formal`` printed them in its summary, from a run with ``JOBS=1`` on
+the shared build machine while other jobs kept it busy (load above 20 on
+8 cores), so an idle machine is faster.
 
-============== ================= =============================== =============== ================= ====== =======
-task           unit              sizes                           engine          kind              result seconds
-============== ================= =============================== =============== ================= ====== =======
-fifo-flops     jmd_fifo          DEPTH 4, WIDTH 8 (flops)        abc pdr         unbounded         proved 7
-fifo-ram       jmd_fifo          DEPTH 4, WIDTH 1025 (RAM)       smtbmc bitwuzla unbounded, k = 1  proved 77
-arb-n4         jmd_rr_arb        N 4                             abc pdr         unbounded         proved 0
-arb-n3         jmd_rr_arb        N 3                             abc pdr         unbounded         proved 0
-pool-pages8    jmd_page_pool     8 pages, 4 owners, 1 free port  smtbmc yices    unbounded, k = 1  proved 43
-bank-stores3   jmd_chst_bank     3 stores                        abc pdr         unbounded         proved 0
-merge-n2_keep4 jmd_bitonic_merge N 2, KEEP 4, no register        smtbmc yices    unbounded, k = 4  proved 0
-merge-n4_keep4 jmd_bitonic_merge N 4, KEEP 4, one register       smtbmc yices    unbounded, k = 4  proved 1
-merge-n4_keep8 jmd_bitonic_merge N 4, KEEP 8, two registers      smtbmc yices    unbounded, k = 4  proved 2
-merge-n8_keep8 jmd_bitonic_merge N 8, KEEP 8, two registers      smtbmc yices    unbounded, k = 4  proved 22
-axi-ctx4       jmd_axi_rd        reduced build (4 contexts), 8   smtbmc bitwuzla unbounded, k = 1  proved 9
-                                 trackers, 2-bit tag
-============== ================= =============================== =============== ================= ====== =======
+================== ================= ================================ =============== ================== ====== =======
+task               unit              sizes                            engine          depth              result seconds
+================== ================= ================================ =============== ================== ====== =======
+fifo-flops         jmd_fifo          DEPTH 4, WIDTH 8 (flops)         abc pdr         unbounded          proved 19
+fifo-ram           jmd_fifo          DEPTH 4, WIDTH 1025 (RAM)        smtbmc bitwuzla unbounded, k = 1   proved 160
+arb-n4             jmd_rr_arb        N 4                              abc pdr         unbounded          proved 1
+arb-n3             jmd_rr_arb        N 3                              abc pdr         unbounded          proved 1
+pool-pages8        jmd_page_pool     8 pages, 4 owners, 1 free port   smtbmc bitwuzla unbounded, k = 1   proved 156
+pool-pages4_ports2 jmd_page_pool     4 pages, 2 owners, 2 free ports  smtbmc yices    unbounded, k = 1   proved 26
+bank-stores3       jmd_chst_bank     3 stores                         abc pdr         unbounded          proved 1
+merge-n2_keep4     jmd_bitonic_merge N 2, KEEP 4, no register         smtbmc yices    unbounded, k = 4   proved 1
+merge-n4_keep4     jmd_bitonic_merge N 4, KEEP 4, one register        smtbmc yices    unbounded, k = 4   proved 1
+merge-n4_keep8     jmd_bitonic_merge N 4, KEEP 8, two registers       smtbmc yices    unbounded, k = 4   proved 4
+merge-n8_keep8     jmd_bitonic_merge N 8, KEEP 8, two registers       smtbmc yices    unbounded, k = 4   proved 107
+merge-n8_keep16    jmd_bitonic_merge N 8, KEEP 16, one register       smtbmc yices    unbounded, k = 4   proved 24
+merge-n16_keep16   jmd_bitonic_merge N 16, KEEP 16, two registers     smtbmc yices    unbounded, k = 4   proved 162
+axi-ctx4           jmd_axi_rd        reduced build (4 contexts), 8    smtbmc bitwuzla unbounded, k = 1   proved 52
+                                     trackers, 2-bit tag
+================== ================= ================================ =============== ================== ====== =======
 
 WIDTH 1025 is the narrowest word that makes a 4-deep ``jmd_fifo`` use its RAM
-and output buffer. N 8 with KEEP 8 is the merge that ``jmd_bmrg`` uses in the
-reduced build (K_MAX 8). The full build also merges 8 into 16, and that
-layer is proved at the smaller sizes N 2 and N 4. Records have 5-bit keys and
-2 bits of payload.
+and output buffer. The merges cover every size that ``jmd_bmrg`` builds: in
+the full build (K_MAX 16) the tree merges 8 into 16 and then 16 into 16, and
+the pair and final merges are 16 into 16. The reduced build (K_MAX 8) merges
+8 into 8 throughout. The register positions of ``merge-n8_keep16`` and
+``merge-n16_keep16`` are those of the full build's tree.
+
+A merge cell compares keys and nothing else, so the network moves a list of
+unique keys exactly as it moves the list of their ranks. The larger merges
+therefore use keys just wide enough for 2N different values (4 bits for
+N 8 and 5 bits for N 16), which makes the inputs every permutation of the
+ranks, and one or two bits of payload that show whole records move together.
+The smaller merges use 5-bit keys and 2 bits of payload.
 
 Properties
 ----------
@@ -93,10 +107,11 @@ p_waited             jmd_rr_arb        with ``i_advance`` high, a held request i
 p_candidate_free     jmd_page_pool     the offered page is not held, so no page is handed out twice
 p_candidate_lowest   jmd_page_pool     the offered page is the lowest free one
 p_none_lost          jmd_page_pool     a page is offered whenever one is free
-p_free_count         jmd_page_pool     ``o_free_count`` equals the pages not held
+p_free_count         jmd_page_pool     ``o_free_count`` equals the pages not held plus the stray frees
 p_free_map           jmd_page_pool     the free map equals the shadow map after every alloc, free and flush
 p_page_owner         jmd_page_pool     every held page records the owner that took it
-p_owner_count        jmd_page_pool     each owner's page count equals the pages it holds
+p_owner_count        jmd_page_pool     each owner's count equals its pages less the stray frees charged to it
+p_reissued           jmd_page_pool     a free of the page taken in the same cycle leaves it in the free map
 p_from_free          jmd_chst_bank     FREE goes only to LOADING
 p_from_loading       jmd_chst_bank     LOADING goes only to READY, or to FREE on a flush
 p_from_ready         jmd_chst_bank     READY goes only to DRAINING, or to FREE on a flush
@@ -157,7 +172,6 @@ The other harnesses constrain their inputs as follows.
 unit              assumption
 ================= ===================================================================================
 jmd_page_pool     a page is allocated only while ``o_alloc_valid`` is high
-jmd_page_pool     only a held page is freed, never one owned by the owner being flushed
 jmd_page_pool     a flush and an allocation never name the same owner in one cycle
 jmd_page_pool     owners are below OWNERS
 jmd_bitonic_merge both input lists ascend and all 2N keys are different
@@ -166,12 +180,32 @@ jmd_axi_rd        read data comes only on an ID whose address was accepted and w
 ================= ===================================================================================
 
 These are the rules the units' users keep, as the pool's and the merge's own
-comments and assertions state them. That a freed page was held is therefore
-assumed here, not proved, and the pool's own ``a_free_held`` checks it in the
-ingress and egress tests. Whether ``jmd_ingress`` and ``jmd_egress`` keep the
-pool rules is not proved here. In the AXI proof every request field, the
-limits, QUIESCE, the flushes, ``ARREADY`` and the order and interleaving of
-read data are free.
+comments and assertions state them. Whether ``jmd_ingress`` and ``jmd_egress``
+keep the two pool rules is not proved here. In the AXI proof every request
+field, the limits, QUIESCE, the flushes, ``ARREADY`` and the order and
+interleaving of read data are free.
+
+The pool's frees are not constrained. Its users must free only pages they
+hold, must not free a page in the cycle its owner is flushed, and must not
+name one page on two ports at once, and the pool's own ``a_free_held`` and
+``a_free_not_flushed`` check the first two in the ingress and egress tests. We
+do not prove that the users keep these rules. Instead the proof says what the
+pool does when they break them, which is what a designer needs to judge the
+damage of such a bug. We call a free stray when its page is not held, is
+returned by the flush of the same cycle or was already named by a lower port.
+A stray free leaves the free map and the candidate as they were, so no page is
+handed out twice, but it adds one to ``o_free_count`` and takes one from the
+count of the page's recorded owner (unless that owner is being flushed). A
+later flush of that owner adds its count to the free count, which takes the
+owner's stray frees back out. The one exception is a free of the very page
+being allocated in that cycle: that page stays in the free map while its
+taker holds it, so it will be handed out a second time (``p_reissued``). The
+other properties are not checked after such a free until the next reset.
+
+For example, if ``jmd_egress`` freed page 3 twice, the pool would report one
+page more free than it has until the owner is flushed. If the second free
+came in the very cycle that page 3 was allocated again, two contexts would
+end up writing the same page.
 
 The AXI master registers its limit check, so a new ``AXI_LIMIT`` applies from
 the cycle after it arrives, and ``p_limit`` compares against the limit of the
@@ -186,7 +220,7 @@ the concurrent checkers attached and a random reset about once every 1,000
 cycles. The testbench uses the full build's package, so the AXI master there
 has 16 contexts. A failing assertion stops the run. The FIFOs see fill, drain
 and balanced phases with random marks, the arbiters hold their requests until
-granted, the pool gets random legal allocations, frees and flushes, the merge
+granted, the pools get random legal allocations, frees and flushes, the merge
 gets fresh sorted lists every cycle, and the AXI master faces a random
 interconnect that returns interleaved bursts in any order. Because the bank's
 own assertions describe how ``jmd_chst`` drives it, the testbench sends it
@@ -194,6 +228,13 @@ only such commands. The run ends with a count of the situations the checks
 need (marked words popped, full FIFOs, longest arbiter waits, flushes of held
 pages, bank transitions, merge checks, requests at the AXI limit, quiesced
 cycles and interleaved bursts) and fails if any count is zero.
+
+The testbench is built twice. The second build (``sva-stray``) sets ``STRAY``,
+so that each pool port also frees a random page now and then, held or not,
+and about once in 2,000 cycles the page being allocated. The pool's own
+assertions reject such frees, so this build defines ``SYNTHESIS``, which
+leaves out the own assertions of every unit. It also counts the stray frees
+and the frees of a page being taken, and fails if either stays zero.
 
 Fault probes
 ------------
@@ -217,7 +258,7 @@ output valid late           ``o_pop_valid`` needs two buffered words    fifo-ram
 arbiter mask keeps grant    mask update without the granted bit         arb-n4 FAIL p_waited, step 6, arb-n3 step 5                            a_passed                   a_passed
 arbiter grants all          ``o_grant = candidates``                    arb-n4 FAIL p_index, step 1                                            a_onehot                   a_onehot
 flush frees other owners    ``==`` to ``!=`` in ``flush_mask``          pool-pages8 bounded FAIL p_candidate_free, step 3                      a_free_not_flushed (own)   a_free_map
-owner count kept on free    ``- freed`` left out                        pool-pages8 bounded FAIL p_owner_count, step 3                         a_owner_count              a_owner_count
+owner count kept on free    ``- freed`` left out                        pool-pages8 bounded FAIL p_owner_count, step 2                         a_owner_count              a_owner_count
 stale candidate             candidate from ``free_r``, not ``free_nxt`` pool-pages8 bounded FAIL p_candidate_free, step 2                      a_candidate_free (own)     a_candidate_free
 done keeps flags            ``released_nxt = released_r`` on done       bank-stores3 FAIL p_ready_cleared, step 3                              a_ready_cleared            a_ready_cleared
 bank freed early            ``&released_nxt`` to ``|released_nxt``      bank-stores3 FAIL p_free_after_release, step 5                         a_free_released            a_free_released
@@ -235,14 +276,20 @@ the property that the bounded run found violated. The FIFO read pointer fault
 first shows up in the AXI bench, whose address queue is a ``jmd_fifo``. Run
 past that first failure, the FIFO bench fails ``a_first_word`` and
 ``a_second_word`` as well. ``(own)`` marks an assertion of the unit itself.
+The three pool proofs were run again after the pool harness stopped assuming
+that only held pages are freed, with the results shown. The SVA columns of
+those rows come from the earlier harness and were not run again.
 
 Known limits
 ------------
 
-* ``jmd_page_pool`` is proved with one free port, as both users build it. A
-  run with two free ports did not finish within 240 s.
+* ``jmd_page_pool`` with two free ports is proved at 4 pages and 2 owners. At
+  8 pages and 4 owners the same proof did not finish within 280 s. Both users
+  build the pool with one free port, which is proved at 8 pages.
+* That ``jmd_ingress`` and ``jmd_egress`` free only pages they hold is not
+  proved. The pool proof shows what a stray free would do instead (see
+  Assumptions).
 * The drop and error marking of the AXI master (``o_beat_drop``,
   ``o_beat_error``) and its 4 KB rule are not among the properties.
 * ``jmd_bmrg`` is covered through its merge network only. Its tree, frame
-  schedule and path gather are not proved. A merge of N 8 into KEEP 16, as in
-  the full build, did not finish within 240 s.
+  schedule and path gather are not proved.

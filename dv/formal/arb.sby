@@ -4,7 +4,7 @@ n3
 
 [options]
 mode prove
-timeout 240
+timeout 600
 
 [engines]
 abc pdr

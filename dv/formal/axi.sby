@@ -4,7 +4,7 @@ ctx4
 [options]
 mode prove
 depth 1
-timeout 240
+timeout 600
 
 [engines]
 smtbmc bitwuzla

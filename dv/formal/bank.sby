@@ -3,7 +3,7 @@ stores3
 
 [options]
 mode prove
-timeout 240
+timeout 600
 
 [engines]
 abc pdr

@@ -5,7 +5,7 @@ ram
 [options]
 mode prove
 ram: depth 1
-timeout 240
+timeout 600
 
 [engines]
 flops: abc pdr

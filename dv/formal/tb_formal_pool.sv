@@ -1,11 +1,17 @@
-// jmd_page_pool under random legal use, checked by pool_sva
+// jmd_page_pool under random use, checked by pool_sva. With STRAY set, the
+// users also free pages they do not hold, which the pool's own assertions
+// reject, so that bench is built without them.
 module tb_formal_pool #(
-    parameter int PAGES  = 8,
-    parameter int OWNERS = 4
+    parameter int PAGES      = 8,
+    parameter int OWNERS     = 4,
+    parameter int FREE_PORTS = 1,
+    parameter bit STRAY      = 1'b0
 ) (
     input  logic i_clk,
     output int   o_flushed,
-    output int   o_empty
+    output int   o_empty,
+    output int   o_stray,
+    output int   o_reissued
 );
 
   localparam int PAGE_W = $clog2(PAGES);
@@ -17,8 +23,8 @@ module tb_formal_pool #(
   logic [ PAGE_W-1:0] alloc_page;
   logic               alloc;
   logic [OWNER_W-1:0] alloc_owner;
-  logic [        0:0] free;
-  logic [ PAGE_W-1:0] free_page     [    1];
+  logic [FREE_PORTS-1:0] free;
+  logic [ PAGE_W-1:0] free_page     [FREE_PORTS];
   logic               flush;
   logic [OWNER_W-1:0] flush_owner;
   logic [COUNT_W-1:0] free_count;
@@ -31,8 +37,12 @@ module tb_formal_pool #(
   logic [OWNER_W-1:0] flush_owner_r;
   logic               alloc_roll_r;
   logic [OWNER_W-1:0] alloc_owner_r;
-  logic               free_roll_r;
+  logic [FREE_PORTS-1:0] free_roll_r;
+  logic [FREE_PORTS-1:0] stray_roll_r;
+  logic [ PAGE_W-1:0] stray_page_r  [FREE_PORTS];
+  logic               reissue_roll_r;
   logic [ PAGE_W-1:0] free_pick;
+  logic [  PAGES-1:0] taken;
 
   tb_formal_reset u_reset (
       .i_clk  (i_clk),
@@ -42,7 +52,7 @@ module tb_formal_pool #(
   jmd_page_pool #(
       .PAGES     (PAGES),
       .OWNERS    (OWNERS),
-      .FREE_PORTS(1)
+      .FREE_PORTS(FREE_PORTS)
   ) u_pool (
       .i_clk        (i_clk),
       .i_rst_n      (rst_n),
@@ -60,7 +70,7 @@ module tb_formal_pool #(
   pool_sva #(
       .PAGES     (PAGES),
       .OWNERS    (OWNERS),
-      .FREE_PORTS(1)
+      .FREE_PORTS(FREE_PORTS)
   ) u_sva (
       .i_clk        (i_clk),
       .i_rst_n      (rst_n),
@@ -88,8 +98,10 @@ module tb_formal_pool #(
           held_r[page] <= 1'b0;
         end
       end
-      if (free[0]) begin
-        held_r[free_page[0]] <= 1'b0;
+      for (int port = 0; port < FREE_PORTS; port++) begin
+        if (free[port]) begin
+          held_r[free_page[port]] <= 1'b0;
+        end
       end
       if (alloc) begin
         held_r[alloc_page]  <= 1'b1;
@@ -99,15 +111,22 @@ module tb_formal_pool #(
   end
 
   // Stimulus
-  // Only legal requests are made: a flush spares the owner being allocated
-  // to, and a free takes a held page of another owner than the one flushed.
+  // Legal requests only, unless STRAY is set: a flush spares the owner being
+  // allocated to, and each port frees a different held page of another owner
+  // than the one flushed. With STRAY, a port now and then frees any other
+  // page than the one being allocated, held or not, and rarely that one too.
   always @(posedge i_clk) begin
-    start_r       <= PAGE_W'($urandom_range(PAGES - 1));
-    flush_roll_r  <= $urandom_range(31) == 0;
-    flush_owner_r <= OWNER_W'($urandom_range(OWNERS - 1));
-    alloc_roll_r  <= $urandom_range(99) < alloc_percent;
-    alloc_owner_r <= OWNER_W'($urandom_range(OWNERS - 1));
-    free_roll_r   <= $urandom_range(99) < free_percent;
+    start_r        <= PAGE_W'($urandom_range(PAGES - 1));
+    flush_roll_r   <= $urandom_range(31) == 0;
+    flush_owner_r  <= OWNER_W'($urandom_range(OWNERS - 1));
+    alloc_roll_r   <= $urandom_range(99) < alloc_percent;
+    alloc_owner_r  <= OWNER_W'($urandom_range(OWNERS - 1));
+    reissue_roll_r <= STRAY && $urandom_range(1999) == 0;
+    for (int port = 0; port < FREE_PORTS; port++) begin
+      free_roll_r[port]  <= $urandom_range(99) < free_percent;
+      stray_roll_r[port] <= STRAY && $urandom_range(15) == 0;
+      stray_page_r[port] <= PAGE_W'($urandom_range(PAGES - 1));
+    end
   end
 
   always_comb begin
@@ -121,20 +140,37 @@ module tb_formal_pool #(
     end
 
     free = '0;
-    free_page[0] = '0;
-    for (int step = 0; step < PAGES; step++) begin
-      free_pick = start_r + PAGE_W'(step);
-      if (rst_n && free_roll_r && !free[0] && held_r[free_pick] &&
-          !(flush && owner_r[free_pick] == flush_owner)) begin
-        free[0] = 1'b1;
-        free_page[0] = free_pick;
+    taken = '0;
+    for (int port = 0; port < FREE_PORTS; port++) begin
+      free_page[port] = '0;
+      if (rst_n && stray_roll_r[port] && !(alloc && stray_page_r[port] == alloc_page)) begin
+        free[port] = 1'b1;
+        free_page[port] = stray_page_r[port];
+      end else begin
+        for (int step = 0; step < PAGES; step++) begin
+          free_pick = start_r + PAGE_W'(step + port);
+          if (rst_n && free_roll_r[port] && !free[port] && held_r[free_pick] && !taken[free_pick] &&
+              !(flush && owner_r[free_pick] == flush_owner)) begin
+            free[port] = 1'b1;
+            free_page[port] = free_pick;
+          end
+        end
       end
+      if (free[port]) begin
+        taken[free_page[port]] = 1'b1;
+      end
+    end
+    if (rst_n && reissue_roll_r && alloc) begin
+      free[0] = 1'b1;
+      free_page[0] = alloc_page;
     end
   end
 
   initial begin
     o_flushed = 0;
     o_empty = 0;
+    o_stray = 0;
+    o_reissued = 0;
     alloc_percent = 50;
     free_percent = 50;
   end
@@ -153,6 +189,12 @@ module tb_formal_pool #(
     end
     if (rst_n && !alloc_valid) begin
       o_empty <= o_empty + 1;
+    end
+    if (rst_n && u_sva.stray != '0 && !u_sva.lost_r) begin
+      o_stray <= o_stray + 1;
+    end
+    if (rst_n && u_sva.reissue) begin
+      o_reissued <= o_reissued + 1;
     end
   end
 

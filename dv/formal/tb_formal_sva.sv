@@ -1,5 +1,8 @@
-// Random-stimulus testbench for the concurrent forms of the formal properties
-module tb_formal_sva;
+// Random-stimulus testbench for the concurrent forms of the formal properties.
+// With STRAY set, the pools are also handed frees of pages nobody holds.
+module tb_formal_sva #(
+    parameter bit STRAY = 1'b0
+);
   import jmd_pkg::*;
 
   localparam int CYCLES = 40000;
@@ -14,10 +17,16 @@ module tb_formal_sva;
   int   odd_longest;
   int   pool_flushed;
   int   pool_empty;
+  int   pool_stray;
+  int   pool_reissued;
+  int   ports_flushed;
+  int   ports_empty;
+  int   ports_stray;
+  int   ports_reissued;
   int   bank_ready;
   int   bank_freed;
   int   bank_reloaded;
-  int   merge_checked   [4];
+  int   merge_checked   [6];
   int   axi_at_limit;
   int   axi_quiesced;
   int   axi_interleaved;
@@ -68,12 +77,29 @@ module tb_formal_sva;
   );
 
   tb_formal_pool #(
-      .PAGES (8),
-      .OWNERS(4)
+      .PAGES     (8),
+      .OWNERS    (4),
+      .FREE_PORTS(1),
+      .STRAY     (STRAY)
   ) u_pool (
-      .i_clk    (clk),
-      .o_flushed(pool_flushed),
-      .o_empty  (pool_empty)
+      .i_clk     (clk),
+      .o_flushed (pool_flushed),
+      .o_empty   (pool_empty),
+      .o_stray   (pool_stray),
+      .o_reissued(pool_reissued)
+  );
+
+  tb_formal_pool #(
+      .PAGES     (4),
+      .OWNERS    (2),
+      .FREE_PORTS(2),
+      .STRAY     (STRAY)
+  ) u_pool_ports (
+      .i_clk     (clk),
+      .o_flushed (ports_flushed),
+      .o_empty   (ports_empty),
+      .o_stray   (ports_stray),
+      .o_reissued(ports_reissued)
   );
 
   tb_formal_bank #(
@@ -125,6 +151,26 @@ module tb_formal_sva;
       .o_checked(merge_checked[3])
   );
 
+  tb_formal_merge #(
+      .N         (8),
+      .KEEP      (16),
+      .LAYER_BASE(0),
+      .REG_LAST  (1'b1)
+  ) u_merge_8_16 (
+      .i_clk    (clk),
+      .o_checked(merge_checked[4])
+  );
+
+  tb_formal_merge #(
+      .N         (16),
+      .KEEP      (16),
+      .LAYER_BASE(0),
+      .REG_LAST  (1'b1)
+  ) u_merge_16_16 (
+      .i_clk    (clk),
+      .o_checked(merge_checked[5])
+  );
+
   tb_formal_axi #(
       .TAG_W(2)
   ) u_axi (
@@ -154,10 +200,18 @@ module tb_formal_sva;
     ok &= exercised("three-way arb longest waits", odd_longest);
     ok &= exercised("pool flushes of pages", pool_flushed);
     ok &= exercised("pool empty cycles", pool_empty);
+    ok &= exercised("two-port pool flushes of pages", ports_flushed);
+    ok &= exercised("two-port pool empty cycles", ports_empty);
+    if (STRAY) begin
+      ok &= exercised("pool stray frees", pool_stray);
+      ok &= exercised("pool frees of the page taken", pool_reissued);
+      ok &= exercised("two-port pool stray frees", ports_stray);
+      ok &= exercised("two-port pool frees of the page taken", ports_reissued);
+    end
     ok &= exercised("bank LOADING to READY", bank_ready);
     ok &= exercised("bank DRAINING to FREE", bank_freed);
     ok &= exercised("bank DRAINING to LOADING", bank_reloaded);
-    for (int i = 0; i < 4; i++) begin
+    for (int i = 0; i < 6; i++) begin
       ok &= exercised($sformatf("merge %0d checks", i), merge_checked[i]);
     end
     ok &= exercised("axi requests at the limit", axi_at_limit);
