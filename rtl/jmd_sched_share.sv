@@ -3,11 +3,11 @@
 // Every context has a committed-rate token bucket, a ceiling token bucket and
 // a deficit counter, all charged with what the context used. A pick serves,
 // round robin, first a requester whose committed bucket holds a whole token,
-// then one with deficit credit. When no requester has credit but a backlogged
-// context that is blocked for the moment still has some, a requester may
-// borrow down to minus one quantum, so the blocked context keeps its turn.
-// Otherwise the pick refills every deficit by one quantum (weight x 2^UNIT_W).
-// A context whose ceiling bucket is empty is never picked.
+// then one with deficit credit. When none has credit but a blocked backlogged
+// context still has some, a requester may borrow down to minus one quantum,
+// so the blocked context keeps its turn. Otherwise every deficit gains a
+// quantum (weight x 2^UNIT_W) and a requester less than one quantum in debt
+// goes first. A context whose ceiling bucket is empty is never picked.
 module jmd_sched_share
   import jmd_pkg::*;
 #(
@@ -41,9 +41,9 @@ module jmd_sched_share
   localparam logic [TIER_W-1:0] TIER_REFILL = 2'd2;
   localparam logic [TIER_W-1:0] TIER_BORROW = 2'd3;
 
-  // Buckets count tokens with eight fractional bits. They hold at most two
+  // Buckets count tokens with nine fractional bits. They hold at most two
   // quantum units (the burst) and go down to minus one unit.
-  localparam int FRAC_W = 8;
+  localparam int FRAC_W = 9;
   localparam int BKT_W = UNIT_W + FRAC_W + 3;
   localparam logic signed [BKT_W-1:0] BKT_CAP = BKT_W'(2 << (UNIT_W + FRAC_W));
   localparam logic signed [BKT_W-1:0] BKT_FLOOR = -BKT_W'(1 << (UNIT_W + FRAC_W));
@@ -109,6 +109,22 @@ module jmd_sched_share
     end
   end
 
+  // Committed refill. The bucket fills 1.5/256 of a token per tick faster than
+  // the rate asks, which makes up for the wait behind a group or job in
+  // progress, so a backlogged context gets its rate in every window and not
+  // just on average.
+  localparam int RATE_SHIFT = FRAC_W - 8;
+  localparam logic signed [BKT_W-1:0] COMMIT_MARGIN = BKT_W'(3);
+
+  logic signed [BKT_W-1:0] commit_fill[NUM_CTX];
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      commit_fill[c] = (i_rate[c] == '0) ? '0 :
+          $signed(BKT_W'(i_rate[c]) << RATE_SHIFT) + COMMIT_MARGIN;
+    end
+  end
+
   // Status, a cycle behind the counters
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -150,7 +166,7 @@ module jmd_sched_share
         o_pick_ctx[p]  = rr_pick(borrow_req, credit_ptr_r);
         o_pick_tier[p] = TIER_BORROW;
       end else begin
-        o_pick_ctx[p]  = rr_pick(req, credit_ptr_r);
+        o_pick_ctx[p]  = rr_pick((borrow_req != '0) ? borrow_req : req, credit_ptr_r);
         o_pick_tier[p] = TIER_REFILL;
       end
     end
@@ -177,9 +193,9 @@ module jmd_sched_share
 
         charge = (i_charge && i_charge_ctx == CTX_W'(c)) ? i_charge_amount : '0;
 
-        commit_sum = commit_r[c] + $signed(BKT_W'(i_tick ? i_rate[c] : 8'd0)) -
+        commit_sum = commit_r[c] + (i_tick ? commit_fill[c] : '0) -
             $signed(BKT_W'(charge) << FRAC_W);
-        ceiling_sum = ceiling_r[c] + $signed(BKT_W'(i_tick ? i_ceil[c] : 8'd0)) -
+        ceiling_sum = ceiling_r[c] + $signed(BKT_W'(i_tick ? i_ceil[c] : 8'd0) << RATE_SHIFT) -
             $signed(BKT_W'(charge) << FRAC_W);
 
         // A refill tops a deficit up by one quantum, to one quantum at most

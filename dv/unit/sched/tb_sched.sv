@@ -201,6 +201,7 @@ module tb_sched;
   int faults[N];
   longint qr_cycles[N];
   int frame_log[$];
+  int qr_log[$];
   int frame_single[$];
   longint frame_next;
   bit [2:0] elig_hist[N];
@@ -293,6 +294,7 @@ module tb_sched;
     last_grant = -100;
     frame_log.delete();
     frame_single.delete();
+    qr_log.delete();
     missed = 0;
     for (int c = 0; c < N; c++) begin
       elig_hist[c] = '0;
@@ -641,6 +643,7 @@ module tb_sched;
 
     // QR engine: the head job runs and writes back once its bank has drained
     qr_done_next = 1'b0;
+    qr_log.push_back(qr_queue.size() > 0 ? qr_queue[0].ctx : -1);
     if (qr_queue.size() > 0) begin
       if (qr_queue[0].started < 0) begin
         qr_queue[0].started = int'(cycle);
@@ -1074,8 +1077,9 @@ module tb_sched;
     end_test("fairness");
   endtask
 
-  // One context committed to 25% while every other context floods
-  task automatic test_commit(output real min_window, output real long_share);
+  // Context 0 committed to 25% while every other context floods, alone or
+  // with contexts 1 and 2 committed to 25% as well
+  task automatic test_commit(int committed, output real min_window, output real long_share);
     real expected  [N];
     real min_share [N];
     real max_share [N];
@@ -1085,12 +1089,14 @@ module tb_sched;
     int  first;
     int  count;
     int  short_by;
-    begin_test($sformatf("context 0 committed to 25%% against %0d flooding contexts", N - 1));
+    begin_test($sformatf("%0d of %0d flooding contexts committed to 25%%", committed, N));
     setup_defaults();
     for (int c = 0; c < N; c++) begin
       define_blocks(c, MAX_BLOCKS, 1, 0, 1'b0);
     end
-    rate[0] = 8'd64;
+    for (int c = 0; c < committed; c++) begin
+      rate[c] = 8'd64;
+    end
     global_reset();
     for (int c = 0; c < N; c++) begin
       enable(c);
@@ -1124,6 +1130,9 @@ module tb_sched;
              100.0 * long_share, windows, 100.0 * min_share[0], 100.0 * max_share[0]);
     if (short_by > 0) begin
       error($sformatf("committed context fell %0d slots behind 25%%", short_by));
+    end
+    if (min_share[0] < 0.25) begin
+      error($sformatf("committed context got %5.2f%% in its worst window", 100.0 * min_share[0]));
     end
     end_test("commit");
   endtask
@@ -1378,11 +1387,83 @@ module tb_sched;
     end_test("qr_share");
   endtask
 
+  // Context 0 committed to 25% with 16-vector blocks, whose QR jobs could
+  // take far more than a quarter of the engine, against three contexts of
+  // weight 16 with one-vector blocks (a QR job per vector)
+  task automatic test_qr_commit(output real min_window, output real long_share);
+    int  first;
+    int  busy;
+    int  own;
+    int  prefix[$];
+    real share;
+    begin_test("context 0 committed to 25% of QR time against one-vector blocks");
+    setup_defaults();
+    cfg_fetch_min = 1;
+    cfg_fetch_max = 8;
+    cfg_drain_min = 10;
+    cfg_drain_max = 30;
+    define_blocks(0, MAX_BLOCKS, 2, 16, 1'b0);
+    rate[0] = 8'd64;
+    for (int c = 1; c < 4; c++) begin
+      define_blocks(c, MAX_BLOCKS, 2, 1, 1'b0);
+      weight[c] = 5'd16;
+    end
+    global_reset();
+    for (int c = 0; c < 4; c++) begin
+      enable(c);
+    end
+    run_cycles(14 * WINDOW_CYCLES);
+
+    // Engine time from context 0's first job on
+    first = -1;
+    for (int t = 0; t < qr_log.size() && first < 0; t++) begin
+      if (qr_log[t] == 0) begin
+        first = t;
+      end
+    end
+    busy = 0;
+    own  = 0;
+    prefix.push_back(0);
+    for (int t = first; t < qr_log.size(); t++) begin
+      busy += int'(qr_log[t] >= 0);
+      own += int'(qr_log[t] == 0);
+      prefix.push_back(own);
+    end
+    long_share = real'(own) / real'(qr_log.size() - first);
+    min_window = 1.0;
+    for (int t = 0; t + WINDOW_CYCLES < prefix.size(); t++) begin
+      share = real'(prefix[t+WINDOW_CYCLES] - prefix[t]) / real'(WINDOW_CYCLES);
+      if (share < min_window) begin
+        min_window = share;
+      end
+    end
+    $display("   engine busy %5.2f%%, context 0 %5.2f%% overall and %5.2f%% in the worst window",
+             100.0 * busy / (qr_log.size() - first), 100.0 * long_share, 100.0 * min_window);
+    $display("   context 0 %0d jobs, contexts 1 to 3 %0d, %0d and %0d jobs", grants[0], grants[1],
+             grants[2], grants[3]);
+    if (busy < (qr_log.size() - first) * 9 / 10) begin
+      error("QR engine not kept busy");
+    end
+    // A window may miss the job that context 0 waited for and the one queued
+    // ahead of it
+    if (long_share < 0.25 || real'(WINDOW_CYCLES) * min_window
+        < 0.25 * real'(WINDOW_CYCLES) - 2.0 * real'(cfg_qr_max)) begin
+      error($sformatf(
+            "committed context got %5.2f%% of QR time, %5.2f%% in its worst window",
+            100.0 * long_share,
+            100.0 * min_window
+            ));
+    end
+    end_test("qr_commit");
+  endtask
+
   real qr_pp;
   real fair_pp[2];
   real fair_rel[2];
-  real commit_min;
-  real commit_share;
+  real commit_min[2];
+  real commit_share[2];
+  real qr_commit_min;
+  real qr_commit_share;
 
   initial begin
     if (!$value$plusargs("seed=%d", rng_state)) begin
@@ -1401,15 +1482,23 @@ module tb_sched;
     test_reset_drain();
     test_fairness(0, fair_pp[0], fair_rel[0]);
     test_fairness(1, fair_pp[1], fair_rel[1]);
-    test_commit(commit_min, commit_share);
+    test_commit(1, commit_min[0], commit_share[0]);
+    test_commit(3, commit_min[1], commit_share[1]);
     test_ceiling();
     test_qr_share(qr_pp);
+    test_qr_commit(qr_commit_min, qr_commit_share);
     $display(
         "fairness worst deviation: %4.2f / %4.2f percentage points, %4.1f%% / %4.1f%% of the share",
         fair_pp[0], fair_pp[1], 100.0 * fair_rel[0], 100.0 * fair_rel[1]);
-    $display("committed share: %5.2f%% overall, %5.2f%% in the worst window", 100.0 * commit_share,
-             100.0 * commit_min);
+    $display("committed share alone: %5.2f%% overall, %5.2f%% in the worst window",
+             100.0 * commit_share[0], 100.0 * commit_min[0]);
+    $display(
+        "committed share with two others committed: %5.2f%% overall, %5.2f%% in the worst window",
+        100.0 * commit_share[1], 100.0 * commit_min[1]);
     $display("QR engine worst deviation over the run: %4.2f percentage points", qr_pp);
+    $display(
+        "committed QR time against one-vector blocks: %5.2f%% overall, %5.2f%% in the worst window",
+        100.0 * qr_commit_share, 100.0 * qr_commit_min);
     if (errors != 0) begin
       $fatal(1, "FAIL: %0d errors", errors);
     end
