@@ -70,7 +70,7 @@ module jmd_axi_rd
   // Arbitration
   logic [       OUT_W-1:0] outstanding_r   [     NUM_CTX];
   logic [       OUT_W-1:0] outstanding_nxt [     NUM_CTX];
-  logic [     NUM_CTX-1:0] below_limit_r;
+  logic [     NUM_CTX-1:0] below_limit;
   logic [     NUM_CTX-1:0] arb_req;
   logic [     NUM_CTX-1:0] arb_grant;
   logic [       CTX_W-1:0] arb_grant_idx;
@@ -121,7 +121,7 @@ module jmd_axi_rd
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      arb_req[c] = i_req_valid[c] && issue_open && below_limit_r[c];
+      arb_req[c] = i_req_valid[c] && issue_open && below_limit[c];
     end
   end
 
@@ -269,8 +269,6 @@ module jmd_axi_rd
   end
 
   // Outstanding reads per context, counted from the grant to the last beat
-  // The limit check is registered from the next count, which keeps it exact
-  // and off the arbitration path.
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
       outstanding_nxt[c] = outstanding_r[c] + OUT_W'(arb_grant[c]) -
@@ -283,12 +281,18 @@ module jmd_axi_rd
       for (int c = 0; c < NUM_CTX; c++) begin
         outstanding_r[c] <= '0;
       end
-      below_limit_r <= '0;
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
         outstanding_r[c] <= outstanding_nxt[c];
-        below_limit_r[c] <= outstanding_nxt[c] < OUT_W'(i_axi_limit[c]);
       end
+    end
+  end
+
+  // Limit check against the AXI_LIMIT of this cycle. Reads above a lowered
+  // limit complete as usual and hold off new ones until the count is below it.
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      below_limit[c] = outstanding_r[c] < OUT_W'(i_axi_limit[c]);
     end
   end
 
@@ -339,16 +343,9 @@ module jmd_axi_rd
       o_m_arvalid |-> 9'(o_m_araddr[11:4]) + 9'(o_m_arlen) < 9'd256);
   a_grant_tracker_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) grant |-> !trk_busy_r[trk_free_idx]);
-  // AXI_LIMIT takes effect one cycle after it changes
-  logic [LIMIT_W-1:0] limit_r[NUM_CTX];
-
-  always_ff @(posedge i_clk) begin
-    limit_r <= i_axi_limit;
-  end
-
   a_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      grant |-> outstanding_r[arb_grant_idx] < OUT_W'(limit_r[arb_grant_idx]));
+      grant |-> outstanding_r[arb_grant_idx] < OUT_W'(i_axi_limit[arb_grant_idx]));
   a_rid_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r_valid_r |-> trk_busy_r[r_id_r]);
   a_quiesce_no_grant :

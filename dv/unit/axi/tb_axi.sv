@@ -18,6 +18,7 @@ module tb_axi;
   localparam logic [AXI_AW-1:0] BLOCK_AREA = 40'h00_1000_0000;
 
   // Scenario contexts
+  localparam int CTX_LIMIT_STEP = (NUM_CTX > 6) ? 6 : 0;
   localparam int CTX_CHAN_ERR = 1 % NUM_CTX;
   localparam int CTX_DESC_ERR = 2 % NUM_CTX;
   localparam int CTX_BAD_DESC = 3 % NUM_CTX;
@@ -176,12 +177,12 @@ module tb_axi;
   int unsigned                    errors;
 
   // Memory model
-  logic        [      AXI_DW-1:0] ring_mem          [logic     [AXI_AW-1:0]];
-  burst_t                         bursts            [      $];
+  logic        [      AXI_DW-1:0] ring_mem            [logic     [AXI_AW-1:0]];
+  burst_t                         bursts              [      $];
   longint                         burst_order;
   bit          [AXI_TRACKERS-1:0] id_busy;
-  int                             bus_out           [NUM_CTX];
-  int                             bus_out_max       [NUM_CTX];
+  int                             bus_out             [NUM_CTX];
+  int                             bus_out_max         [NUM_CTX];
   int                             last_rid;
   logic                           ar_wait;
   logic        [      AXI_AW-1:0] ar_prev_addr;
@@ -189,26 +190,33 @@ module tb_axi;
   logic        [             7:0] ar_prev_len;
 
   // Context model, acting for jmd_csr and jmd_ctx
-  ctx_state_e                     state             [NUM_CTX];
-  int                             epoch             [NUM_CTX];
-  int                             phase             [NUM_CTX];
-  int                             flow              [NUM_CTX];
-  longint                         flow_timer        [NUM_CTX];
-  int                             prod              [NUM_CTX];
-  int                             posted            [NUM_CTX];
-  int                             phase_left        [NUM_CTX];
-  desc_t                          descs             [NUM_CTX]                [$];
-  int                             desc_read_next    [NUM_CTX];
-  int                             chan_next         [NUM_CTX];
-  int                             chan_left         [NUM_CTX];
-  logic        [      AXI_AW-1:0] chan_addr         [NUM_CTX];
-  int                             job_next          [NUM_CTX];
-  mode_t                          active            [NUM_CTX];
-  mode_t                          pending           [NUM_CTX];
-  bit                             pending_valid     [NUM_CTX];
-  int                             pending_idx       [NUM_CTX];
-  mode_t                          tail_mode         [NUM_CTX];
-  int                             limit             [NUM_CTX];
+  ctx_state_e                     state               [NUM_CTX];
+  int                             epoch               [NUM_CTX];
+  int                             phase               [NUM_CTX];
+  int                             flow                [NUM_CTX];
+  longint                         flow_timer          [NUM_CTX];
+  int                             prod                [NUM_CTX];
+  int                             posted              [NUM_CTX];
+  int                             phase_left          [NUM_CTX];
+  desc_t                          descs               [NUM_CTX]                [$];
+  int                             desc_read_next      [NUM_CTX];
+  int                             chan_next           [NUM_CTX];
+  int                             chan_left           [NUM_CTX];
+  logic        [      AXI_AW-1:0] chan_addr           [NUM_CTX];
+  int                             job_next            [NUM_CTX];
+  mode_t                          active              [NUM_CTX];
+  mode_t                          pending             [NUM_CTX];
+  bit                             pending_valid       [NUM_CTX];
+  int                             pending_idx         [NUM_CTX];
+  mode_t                          tail_mode           [NUM_CTX];
+  int                             limit               [NUM_CTX];
+
+  // Reads as the read master counts them, from its grant to one cycle after
+  // the last beat, and the most that may be on the bus after a lower limit
+  int                             granted             [NUM_CTX];
+  int                             closed_last         [NUM_CTX];
+  int                             bus_limit           [NUM_CTX];
+  longint                         limit_step_at;
 
   // Scenario state
   bit                             arm_chan_err;
@@ -216,11 +224,11 @@ module tb_axi;
   bit                             bad_desc_posted;
   bit                             ring_err_posted;
   bit                             reset_done;
-  int                             fail_index        [NUM_CTX];
-  bit          [             3:0] fault_expect      [NUM_CTX];
-  bit          [             3:0] fault_seen        [NUM_CTX];
-  int                             fault_reports     [NUM_CTX];
-  int                             ars_since_stop    [NUM_CTX];
+  int                             fail_index          [NUM_CTX];
+  bit          [             3:0] fault_expect        [NUM_CTX];
+  bit          [             3:0] fault_seen          [NUM_CTX];
+  int                             fault_reports       [NUM_CTX];
+  int                             ars_since_stop      [NUM_CTX];
   int                             quiesce_phase;
   longint                         quiesce_timer;
 
@@ -233,7 +241,7 @@ module tb_axi;
   qr_job_t                        sq_job;
   logic        [   BLK_LEN_W-1:0] sq_len;
   desc_t                          sq_desc;
-  hbuf_read_t                     hbuf_reads        [      $];
+  hbuf_read_t                     hbuf_reads          [      $];
 
   // Coverage
   int                             cov_interleave;
@@ -248,6 +256,9 @@ module tb_axi;
   int                             cov_resets;
   int                             cov_ring_wrap;
   int                             cov_trackers_full;
+  int                             cov_lowered_below;
+  int                             cov_lowered_request;
+  int                             cov_held_by_lower;
 
   function automatic void error(string text);
     if (errors < 20) begin
@@ -505,8 +516,8 @@ module tb_axi;
       cov_trackers_full++;
     end
     bus_out[c]++;
-    if (bus_out[c] > limit[c]) begin
-      error($sformatf("ctx %0d has %0d reads outstanding, limit %0d", c, bus_out[c], limit[c]));
+    if (bus_out[c] > bus_limit[c]) begin
+      error($sformatf("ctx %0d has %0d reads outstanding, limit %0d", c, bus_out[c], bus_limit[c]));
     end
     if (bus_out[c] > bus_out_max[c]) begin
       bus_out_max[c] = bus_out[c];
@@ -546,6 +557,7 @@ module tb_axi;
         end
         id_busy[b.id] = 1'b0;
         bus_out[b.ctx]--;
+        closed_last[b.ctx]++;
         bursts.delete(pick);
       end
     end else if (m_rvalid) begin
@@ -860,6 +872,54 @@ module tb_axi;
     end
   endtask
 
+  // Read grants against AXI_LIMIT of the same cycle. A read that closed on
+  // the bus in the last cycle still counts in this one.
+  task automatic check_limits();
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (u_dut.u_axi_rd.o_req_grant[c] && granted[c] >= int'(axi_limit[c])) begin
+        error($sformatf(
+              "ctx %0d granted a read with %0d outstanding, AXI_LIMIT %0d",
+              c,
+              granted[c],
+              axi_limit[c]
+              ));
+      end
+      if (c == CTX_LIMIT_STEP && axi_limit[c] != 4'(AXI_TRACKERS)
+          && u_dut.u_axi_rd.i_req_valid[c] && granted[c] >= int'(axi_limit[c])) begin
+        cov_held_by_lower++;
+        if (cycle == limit_step_at + 1) begin
+          cov_lowered_request++;
+        end
+      end
+      granted[c] += int'(u_dut.u_axi_rd.o_req_grant[c]) - closed_last[c];
+      closed_last[c] = 0;
+      if (granted[c] <= int'(axi_limit[c])) begin
+        bus_limit[c] = int'(axi_limit[c]);
+      end
+    end
+  endtask
+
+  // AXI_LIMIT of one context goes down below its reads in flight, in a cycle
+  // in which it asks for another one, and back up again
+  task automatic step_limit();
+    int c;
+    int low;
+    c = CTX_LIMIT_STEP;
+    if (limit[c] == AXI_TRACKERS && granted[c] >= 2 && u_dut.u_axi_rd.i_req_valid[c]
+        && !u_dut.u_axi_rd.o_req_grant[c] && cycle >= limit_step_at + 20) begin
+      low = 1 + int'(rng.below(granted[c] - 1));
+      limit[c] = low;
+      axi_limit[c] <= 4'(low);
+      limit_step_at = cycle;
+      cov_lowered_below++;
+    end else if (limit[c] != AXI_TRACKERS && cycle >= limit_step_at + 60) begin
+      limit[c] = AXI_TRACKERS;
+      axi_limit[c] <= 4'(AXI_TRACKERS);
+      bus_limit[c]  = AXI_TRACKERS;
+      limit_step_at = cycle;
+    end
+  endtask
+
   // Quiesce window
   task automatic run_quiesce();
     int total;
@@ -952,7 +1012,7 @@ module tb_axi;
     end
     if (cov_interleave == 0 || cov_out_of_order == 0 || cov_split == 0 || cov_cross_checked == 0 ||
         cov_mid_error == 0 || cov_limit_hit == 0 || cov_apply == 0 || cov_ring_wrap == 0 ||
-        cov_trackers_full == 0) begin
+        cov_trackers_full == 0 || cov_lowered_below == 0 || cov_lowered_request == 0) begin
       error("a coverage point was not reached");
     end
     $display("jobs %0d, beats %0d, interleaved %0d, out of order %0d, 4 KB splits %0d", cov_jobs,
@@ -960,6 +1020,9 @@ module tb_axi;
     $display("crossing blocks checked %0d, limit reached %0d, all trackers busy %0d",
              cov_cross_checked, cov_limit_hit, cov_trackers_full);
     $display("applies %0d, resets %0d, ring wraps %0d", cov_apply, cov_resets, cov_ring_wrap);
+    $display(
+        "limit lowered below the reads in flight %0d, requests held by it %0d, %0d of them in the first cycle",
+        cov_lowered_below, cov_held_by_lower, cov_lowered_request);
   endtask
 
   initial begin
@@ -1006,6 +1069,10 @@ module tb_axi;
     cov_resets = 0;
     cov_ring_wrap = 0;
     cov_trackers_full = 0;
+    cov_lowered_below = 0;
+    cov_lowered_request = 0;
+    cov_held_by_lower = 0;
+    limit_step_at = 0;
     for (int c = 0; c < NUM_CTX; c++) begin
       ring_base[c] = ctx_region(c) + AXI_AW'(16 * rng.below(65536));
       ring_size[c] = 4'(1 + rng.below(5));
@@ -1044,6 +1111,13 @@ module tb_axi;
     axi_limit[NUM_CTX-1] = 4'd2;
     limit[CTX_RESET] = AXI_TRACKERS;
     axi_limit[CTX_RESET] = 4'(AXI_TRACKERS);
+    limit[CTX_LIMIT_STEP] = AXI_TRACKERS;
+    axi_limit[CTX_LIMIT_STEP] = 4'(AXI_TRACKERS);
+    for (int c = 0; c < NUM_CTX; c++) begin
+      granted[c] = 0;
+      closed_last[c] = 0;
+      bus_limit[c] = limit[c];
+    end
 
     // Reset, checking that nothing is offered meanwhile. The bus outputs are
     // gated by the reset, the others are registers that clear at the first edge.
@@ -1062,8 +1136,10 @@ module tb_axi;
     while (!finished() && cycle < TIMEOUT_CYCLES) begin
       @(posedge clk);
       cycle++;
+      check_limits();
       monitor_ar();
       drive_r();
+      step_limit();
       m_arready <= rng.chance(75);
       control_contexts();
       post_and_commit();
