@@ -101,6 +101,13 @@ epoch that increments at reset tags every QR job and every vector, so stale
 work is discarded wherever it is found. A fault (AXI error, bad descriptor,
 ring index error, block length mismatch) stops only its context.
 
+Contexts share the pipeline slots, the QR engine and the AXI read master.
+``jmd_sched`` keeps one share account for slots and one for QR cycles, each
+with a committed rate, a ceiling and a weighted deficit per context, so a
+context committed to 25% keeps a quarter of the slots in every 16,384-cycle
+window however hard the others push. The read master limits each context to
+``AXI_LIMIT`` outstanding reads, so one context cannot hold every tracker.
+
 Memories
 --------
 

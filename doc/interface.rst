@@ -148,8 +148,14 @@ The master only reads and has no write channels. It keeps eight trackers and
 uses the tracker index as ``ARID``, so at most eight reads are outstanding and
 each ID is used by one read at a time. Responses may return in any order and
 read data may interleave across IDs. A burst never crosses a 4 KB boundary and
-is split there. At most ``AXI_LIMIT`` reads (default 2) are outstanding for
-one context. Every address is a multiple of 16.
+is split there. Every address is a multiple of 16.
+
+At most ``AXI_LIMIT`` reads (default 2) are outstanding for one context. A
+read counts from the cycle the master takes it until its last beat has been
+accepted, and a new read is taken only while the count is below the limit in
+force in that cycle. A limit lowered below the reads in flight stops the
+context's new reads at once. The reads in flight complete normally, and the
+context takes its next read once its count has fallen below the new limit.
 
 An SLVERR or DECERR on any beat of a read faults the read's context
 (``FAULT.AXI_ERR``). The rest of that burst is accepted and discarded, no
@@ -409,6 +415,33 @@ reserved. Contexts below their committed share are served first. The rest is
 shared by weighted deficit round robin in proportion to ``WEIGHT``. A context
 above its ceiling share is not served. The QR engine is shared by the same
 rules in its own account, charged with the QR cycles each job takes.
+
+``RATE[7:0]`` holds the committed share ``R`` and ``RATE[23:16]`` the ceiling
+share ``C``, both in 1/256 of the vector slots and of the QR engine cycles. A
+value of 0 means no commitment or no ceiling. For example, software writes
+``R = 64`` for 25%.
+
+============================= ==========================================================
+share                         guarantee
+============================= ==========================================================
+committed slots (``R > 0``)   at least ``R/256`` of the slots in every window of 16,384
+                              cycles (4,096 slots) while the context has an eligible group
+committed QR time (``R > 0``) at least ``R/256`` of the engine cycles over a run while the
+                              context has a QR job it can start. A 16,384-cycle window can
+                              fall short by up to two jobs.
+ceiling (``C > 0``)           at most ``C/256`` of the slots plus 48 (a burst of two groups
+                              and the group in progress), and of the QR cycles plus 2,048
+                              and the job in progress
+============================= ==========================================================
+
+Groups are never split, so a committed context can wait for another
+context's group of up to 16 vectors. To make up for this within every
+window, the committed account fills at ``(R + 1.5)/256``, and a context that
+always has work gets up to that much from its commitment (25.6% for
+``R = 64``). The slot guarantee holds while the committed shares of all
+contexts add up to at most 192 (75%) and ``C`` is 0 or at least ``R + 2``.
+A context gets its committed share or its weighted share of what the
+committed contexts leave, whichever is larger.
 
 Egress space
 ~~~~~~~~~~~~

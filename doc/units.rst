@@ -242,6 +242,11 @@ hands the job to ``jmd_sqrd`` (see below), and the buffer is refilled with the
 next block after ``i_hbuf_free``. Buffer beat 0 is the block's first 16
 bytes, so the noise variance is in bits 31:0 of beat 0.
 
+The read master ``jmd_axi_rd`` takes a context's read only while the
+context's count of reads is below ``i_axi_limit`` of the same cycle. A read
+counts from the cycle it is taken up to and including the cycle after its
+last beat is accepted, because the beat passes one register first.
+
 jmd_sqrd
 --------
 
@@ -712,22 +717,24 @@ when its group starts, with the group length, which comes to one per vector
 issued. A QR job is charged with ``i_qr_done_cycles`` when ``i_qr_done``
 arrives, so a job retired without ``o_done`` costs nothing.
 
-=================================== ================== ===================
-quantity                            slot account       QR account
-=================================== ================== ===================
-unit                                one slot (vector)  one QR cycle
-bucket refill, per frame or cycle   ``rate/256`` slot  ``rate/256`` cycle
-bucket cap (start value)            32 slots           2048 cycles
-bucket floor                        -16 slots          -1024 cycles
-deficit quantum                     16 x weight        1024 x weight
-deficit floor                       -272 slots         -17408 cycles
-=================================== ================== ===================
+=================================== ========================== ===========================
+quantity                            slot account               QR account
+=================================== ========================== ===========================
+unit                                one slot (vector)          one QR cycle
+committed refill, per frame/cycle   ``(rate + 1.5)/256`` slot  ``(rate + 1.5)/256`` cycle
+ceiling refill, per frame/cycle     ``ceil/256`` slot          ``ceil/256`` cycle
+bucket cap (start value)            32 slots                   2048 cycles
+bucket floor                        -16 slots                  -1024 cycles
+deficit quantum                     16 x weight                1024 x weight
+deficit floor                       -272 slots                 -17408 cycles
+=================================== ========================== ===========================
 
 The slot buckets refill once per frame and the QR buckets once per cycle,
-with eight fractional bits. ``i_ceil`` refills the ceiling bucket in the same
-way. A weight of 0 counts as 1 and a weight above 16 as 16. Reset and
-``i_ctx_flush`` set both buckets to their cap and the deficit to 0, and the
-flush also restarts the block count at 0.
+with nine fractional bits. A committed bucket whose ``i_rate`` is 0 does not
+refill. The extra 1.5/256 on the committed refill makes up for the wait
+behind a group in progress (see below). A weight of 0 counts as 1 and a
+weight above 16 as 16. Reset and ``i_ctx_flush`` set both buckets to their
+cap and the deficit to 0, and the flush also restarts the block count at 0.
 
 A pick chooses among the contexts that request, in this order.
 
@@ -741,7 +748,10 @@ A pick chooses among the contexts that request, in this order.
    a requester whose deficit is above minus one quantum may borrow. No refill
    happens, so the blocked context keeps its turn.
 5. Otherwise a requester is served and every deficit is refilled: a positive
-   deficit becomes one quantum and any other one gains one quantum.
+   deficit becomes one quantum and any other one gains one quantum. The
+   requester is one whose deficit is above minus one quantum if there is one,
+   so a context that lives on its committed share (with its deficit at the
+   floor) does not also take refill turns.
 
 Round robin continues from the context served last in that tier. Because a
 committed slot is also charged to the deficit, the two shares do not add up,
@@ -749,13 +759,28 @@ and a context that lives on its committed share keeps its deficit at the
 floor. A context gets its committed share or its weighted share of what the
 committed contexts leave, whichever is larger. For example, four backlogged
 contexts weighted 8:4:2:2 with full groups get 128, 64, 32 and 32 slots per
-refill, one group at a time in turn, which is 50%, 25%, 12.5% and 12.5%. A
-context committed to 25% among 15 others of equal weight gets 25%, since its
-weighted share would be 6.25%. Its bucket starts full, so from its first
-vector on it never falls behind 25% of the slots while it stays eligible. Over
-a single 16,384-cycle window it can be one group short, because groups are
-not split. A ceiling lets a context have ``ceil/256`` of the slots plus the
-two-group burst of its full bucket.
+refill, one group at a time in turn, which is 50%, 25%, 12.5% and 12.5%.
+
+A context committed to 25% (``rate`` 64) among 15 others of equal weight
+gets its committed share, since its weighted share would be 6.25%. Groups
+are not split, so when its bucket reaches a token it can wait up to 16
+frames for another context's group to end. The bucket keeps filling during
+the wait, which evens out over a long run, but a 16,384-cycle window that
+starts after a short wait and ends in a long one would come out up to one
+group short. The extra 1.5/256 adds 24 slots per window, more than the group
+that can be lost, so the context gets at least 1,024 of the 4,096 slots in
+every window and about 25.6% over a long run. Several committed contexts wait
+for one another too. ``test-sched`` runs one and three contexts committed to
+25% against flooding neighbours and checks every window.
+
+The QR account follows the same rules, but its unit of service is a whole
+job of up to 1023 cycles, charged when ``i_qr_done`` reports its length, and
+a grant can wait for the job in the engine and for one queued ahead of it.
+A committed context keeps its share over a run, while a 16,384-cycle window
+can be up to two jobs short.
+
+A ceiling lets a context have ``ceil/256`` of the slots plus the two-group
+burst of its full bucket and the group in progress.
 
 A context is backlogged in the slot account while it is RUNNING or DRAINING
 with a group at the ingress head, and in the QR account while it is RUNNING
