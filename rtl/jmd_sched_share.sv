@@ -110,9 +110,9 @@ module jmd_sched_share
   end
 
   // Committed refill. The bucket fills 1.5/256 of a token per tick faster than
-  // the rate asks, which makes up for the wait behind a group or job in
-  // progress, so a backlogged context gets its rate in every window and not
-  // just on average.
+  // the rate asks. In the slot account this makes up for the wait behind a
+  // group in progress, so a backlogged context gets its rate in every
+  // 16,384-cycle window and not just on average.
   localparam int RATE_SHIFT = FRAC_W - 8;
   localparam logic signed [BKT_W-1:0] COMMIT_MARGIN = BKT_W'(3);
 
