@@ -121,7 +121,7 @@ p_grant_onehot       jmd_axi_rd        at most one grant per cycle
 p_grant_requested    jmd_axi_rd        only requesting contexts are granted
 p_quiesce_no_grant   jmd_axi_rd        nothing is granted under QUIESCE
 p_quiesced_idle      jmd_axi_rd        ``o_quiesced`` means no read is waiting or open
-p_limit              jmd_axi_rd        a context is granted only below its limit of the cycle before
+p_limit              jmd_axi_rd        a context is granted only below the limit of the same cycle
 p_reads_busy         jmd_axi_rd        ``o_ctx_reads`` is high while the context has a read outstanding
 p_beat_once          jmd_axi_rd        every beat from the interconnect leaves two cycles later
 p_beat_only          jmd_axi_rd        no other beat leaves
@@ -173,10 +173,9 @@ pool rules is not proved here. In the AXI proof every request field, the
 limits, QUIESCE, the flushes, ``ARREADY`` and the order and interleaving of
 read data are free.
 
-The AXI master registers its limit check, so a new ``AXI_LIMIT`` applies from
-the cycle after it arrives, and ``p_limit`` compares against the limit of the
-previous cycle. In the cycle in which a lower limit arrives, a context that
-already holds that many reads can still be granted one more.
+The AXI master compares a context's outstanding reads with the limit in force
+in the same cycle, so ``p_limit`` holds in the cycle in which a lower limit
+arrives as well.
 
 SVA in Verilator
 ----------------

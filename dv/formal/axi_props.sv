@@ -59,7 +59,6 @@ module axi_props
   logic [       TAG_W-1:0] id_tag_r      [AXI_TRACKERS];
   logic [       LEN_W-1:0] id_beats_r    [AXI_TRACKERS];
   logic [       OUT_W-1:0] pending_r     [     NUM_CTX];
-  logic [     LIMIT_W-1:0] limit_r       [     NUM_CTX];
   logic [             1:0] beat_valid_r;
   logic [       CTX_W-1:0] beat_ctx_r    [           2];
   logic [       TAG_W-1:0] beat_tag_r    [           2];
@@ -179,12 +178,6 @@ module axi_props
     end
   end
 
-  // The unit registers its limit check, so a new AXI_LIMIT applies from the
-  // cycle after it arrives.
-  always_ff @(posedge i_clk) begin
-    limit_r <= i_axi_limit;
-  end
-
   // Beats expected at the output two cycles after the interconnect
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -286,8 +279,6 @@ module axi_props
       if (i_rst_n) begin
         h_outstanding : assert (u_axi.outstanding_r[c] == busy_count);
         h_pending : assert (u_axi.outstanding_r[c] == pending_r[c] + OUT_W'(closing));
-        h_below_limit :
-        assert (!u_axi.below_limit_r[c] || u_axi.outstanding_r[c] < OUT_W'(limit_r[c]));
       end
     end
   end
@@ -313,7 +304,7 @@ module axi_props
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
     always_comb begin
       if (i_rst_n) begin
-        p_limit : assert (!grant[c] || pending_r[c] < OUT_W'(limit_r[c]));
+        p_limit : assert (!grant[c] || pending_r[c] < OUT_W'(i_axi_limit[c]));
         p_reads_busy : assert (pending_r[c] == '0 || ctx_reads[c]);
       end
     end

@@ -46,7 +46,6 @@ module axi_sva
   logic [       CTX_W-1:0] expected_ctx;
   logic [       TAG_W-1:0] expected_tag;
   logic [       LEN_W-1:0] expected_index;
-  logic [     LIMIT_W-1:0] limit_r        [     NUM_CTX];
 
   assign accept   = i_m_arvalid && i_m_arready;
   assign response = i_m_rvalid && i_m_rready;
@@ -105,11 +104,6 @@ module axi_sva
     end
   end
 
-  // A new AXI_LIMIT applies from the cycle after it arrives
-  always_ff @(posedge i_clk) begin
-    limit_r <= i_axi_limit;
-  end
-
   assign expected_ctx   = id_ctx_r[i_m_rid];
   assign expected_tag   = id_tag_r[i_m_rid];
   assign expected_index = id_beats_r[i_m_rid];
@@ -150,7 +144,7 @@ module axi_sva
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
     a_limit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_grant[c] |-> pending_r[c] < OUT_W'(limit_r[c]));
+        i_grant[c] |-> pending_r[c] < OUT_W'(i_axi_limit[c]));
     a_reads_busy :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r[c] != '0 |-> i_ctx_reads[c]);
   end
