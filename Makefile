@@ -1,4 +1,4 @@
-# Juvisy-MUD lint, test and elaboration
+# Juvisy-MUD lint, tests, elaboration, coverage and proofs
 
 SHELL := /bin/bash
 .SHELLFLAGS := -eo pipefail -c
@@ -6,7 +6,11 @@ SHELL := /bin/bash
 
 BUILD ?= build
 SEED ?= 1
-JOBS ?= 2
+JOBS ?= $(shell nproc 2> /dev/null || echo 2)
+
+# Independent targets run JOBS at a time and print their output in one piece
+# each. Verilator's C++ builds run as sub-makes, so they share the same slots.
+MAKEFLAGS += -j$(JOBS) --output-sync=target
 
 TOP := jmd_top
 WAIVERS := rtl/lint_waivers.vlt
@@ -16,16 +20,25 @@ BUILDS := full reduced
 FILELIST_full := rtl/jmd_full.f
 FILELIST_reduced := rtl/jmd_reduced.f
 
-# Simulation flags, also meant for the C++ harness builds
+# Simulation flags, also used by the C++ harness builds
 VERILATOR_SIM_FLAGS := --assert -Wall -Wno-fatal $(WAIVERS) \
 	--x-assign unique --x-initial unique --timescale 1ns/1ps -j $(JOBS)
 SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED)
 
 # Tests run by `make test`, each through its own test-<name> target
 UNIT_TESTS := common common-macro chst rot soft pool axi csr sched ctx
-# C++ testbenches: a fragment dv/harness/*.mk or dv/unit/*/*.mk adds names to HARNESS_TESTS and a test-<name> rule for each
+
+# A test listed in KNOWN_FAIL fails today and stands in the README's known
+# issues. It still runs on every `make test` and reports its result, but does
+# not stop the run.
+KNOWN_FAIL := top-llr_window
+
+# C++ testbenches: a fragment dv/harness/*.mk or dv/unit/*/*.mk adds names to
+# HARNESS_TESTS and a test-<name> rule for each. The other harness fragments
+# add top-level tests to TOP_TESTS, so they are read before tb.mk.
 HARNESS_TESTS :=
-include $(wildcard dv/harness/*.mk dv/unit/*/*.mk syn/stage/stage.mk dv/coverage/coverage.mk dv/formal/formal.mk)
+include $(filter-out dv/harness/tb.mk,$(sort $(wildcard dv/harness/*.mk))) dv/harness/tb.mk
+include $(wildcard dv/unit/*/*.mk syn/stage/stage.mk dv/coverage/coverage.mk dv/formal/formal.mk)
 TESTS := model $(UNIT_TESTS) $(HARNESS_TESTS)
 
 require = command -v $(1) > /dev/null || { echo "error: $(1) not found on PATH" >&2; exit 1; }
@@ -60,33 +73,34 @@ elab-%: FORCE
 	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$*.log \
 		-p 'read_slang -D SYNTHESIS --top $(TOP) -f $(FILELIST_$*); hierarchy -check -top $(TOP); script syn/elab.ys'
 
-# Tests. A test listed in KNOWN_FAIL fails today and stands in the README's
-# known issues: it still runs on every `make test` and reports its result, but
-# does not stop the run.
-KNOWN_FAIL := top-llr_window
+# Top-level tests come first, so that the long harness library builds start early
+test: $(patsubst %,test-%,$(filter-out $(KNOWN_FAIL),$(filter top-%,$(TESTS)) $(filter-out top-%,$(TESTS)))) \
+	$(KNOWN_FAIL:%=known-%)
 
-test: $(patsubst %,test-%,$(filter-out $(KNOWN_FAIL),$(TESTS))) known-fail
-
-known-fail: FORCE
+# A known failure reports its result and never stops the build. Top-level
+# tests read their run as test-top-<name> does (dv/harness/tb.mk), and any
+# other test runs in a sub-make.
+known-%: FORCE
 	@mkdir -p $(BUILD)
-	@for name in $(KNOWN_FAIL); do \
-		if $(MAKE) --no-print-directory test-$$name > $(BUILD)/known-$$name.log 2>&1; then \
-			echo "known issue test-$$name now passes: take it off KNOWN_FAIL"; \
-		else \
-			echo "known issue: test-$$name fails as listed, log in $(BUILD)/known-$$name.log"; \
-		fi; \
-	done
+	@if $(MAKE) --no-print-directory test-$* > $(BUILD)/known-$*.log 2>&1; then \
+		echo "known issue test-$* now passes: take it off KNOWN_FAIL"; \
+	else \
+		echo "known issue: test-$* fails as listed, log in $(BUILD)/known-$*.log"; \
+	fi
 
 # Unit testbench $(2) built into $(BUILD)/$(1) with extra flags $(3). It passes
-# on exit status 0 with a PASS line and no line containing FAIL or Error.
+# on exit status 0 with a PASS line and no line containing FAIL or Error. The
+# runs take well under a second, so the C++ is compiled without optimization.
 define unit_test
 	@$(call require,verilator)
 	@$(call require_file,dv/unit/$(2)/tb_$(2).sv)
 	mkdir -p $(BUILD)/$(1)
-	verilator --binary --timing $(VERILATOR_SIM_FLAGS) $(3) \
+	verilator --cc --exe --main --timing $(VERILATOR_SIM_FLAGS) $(3) \
 		-f dv/unit/$(2)/files.f dv/unit/$(2)/tb_$(2).sv --top-module tb_$(2) \
 		--Mdir $(BUILD)/$(1) -o sim > $(BUILD)/$(1)/build.log 2>&1 \
 		|| { tail -n 40 $(BUILD)/$(1)/build.log; exit 1; }
+	$(MAKE) -C $(BUILD)/$(1) -f Vtb_$(2).mk OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 \
+		>> $(BUILD)/$(1)/build.log 2>&1 || { tail -n 40 $(BUILD)/$(1)/build.log; exit 1; }
 	$(BUILD)/$(1)/sim $(SIM_RUN_FLAGS) 2>&1 | tee $(BUILD)/$(1)/sim.log
 	grep -qx PASS $(BUILD)/$(1)/sim.log && ! grep -q 'FAIL\|Error' $(BUILD)/$(1)/sim.log \
 		|| { echo "error: test-$(1) failed" >&2; exit 1; }

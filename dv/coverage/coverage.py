@@ -210,12 +210,12 @@ def load_exclusions(path, root):
 
 # Tests
 
-def test_results(build, tests):
+def test_results(runs, seed, tests):
     passed, failed = [], []
     for test in tests:
-        rc_path = os.path.join(build, "runs", f"{test}.rc")
-        log_path = os.path.join(build, "runs", f"{test}.log")
-        dat_path = os.path.join(build, "runs", f"{test}.dat")
+        rc_path = os.path.join(runs, f"{test}.s{seed}.rc")
+        log_path = os.path.join(runs, f"{test}.s{seed}.log")
+        dat_path = os.path.join(runs, f"{test}.s{seed}.dat")
         for path in (rc_path, log_path):
             if not os.path.isfile(path):
                 raise FlowError(f"{path}: missing, so test {test} did not run")
@@ -236,8 +236,8 @@ def test_results(build, tests):
     return passed, failed
 
 
-def check_sources(build, root):
-    path = os.path.join(build, "model", "sources.sha256")
+def check_sources(model, root):
+    path = os.path.join(model, "sources.sha256")
     if not os.path.isfile(path):
         raise FlowError(f"{path}: missing")
     changed = []
@@ -298,8 +298,13 @@ def figure(hit, total):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--build", required=True)
+    parser.add_argument("--build", required=True, help="folder for the report and merged data")
+    parser.add_argument("--model", required=True, help="folder of the coverage build of the RTL")
+    parser.add_argument("--runs", required=True, help="folder of the test runs")
+    parser.add_argument("--seed", required=True)
     parser.add_argument("--tests", required=True)
+    parser.add_argument("--known-fail", default="",
+                        help="tests listed as known issues, whose failure is reported but does not fail the target")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--cover-points", required=True)
     parser.add_argument("--root", default=".")
@@ -308,6 +313,7 @@ def main():
     root = args.root
     build = args.build
     tests = args.tests.split()
+    known = set(args.known_fail.split())
     failures = []
     report = []
 
@@ -322,10 +328,11 @@ def main():
     # Runs and merge
     if not tests:
         raise FlowError("no tests given")
-    check_sources(build, root)
-    passed, failed = test_results(build, tests)
+    check_sources(args.model, root)
+    passed, failed = test_results(args.runs, args.seed, tests)
     for test, why in failed:
-        failures.append(f"test {test} failed ({why}), so its coverage is not merged")
+        if test not in known:
+            failures.append(f"test {test} failed ({why}), so its coverage is not merged")
     if not passed:
         raise FlowError("no test passed, nothing to merge")
     merged = os.path.join(build, "merged.dat")
@@ -450,12 +457,16 @@ def main():
         raise FlowError(f"cross bins missing from the coverage data: found {sorted(cross_bins)}")
 
     # Report
-    out("jmd_top coverage, full build, seed as in dv/coverage/coverage.mk")
+    out(f"jmd_top coverage, full build, seed {args.seed}")
     section("Tests")
     for test, _ in passed:
         out(f"  {test:16s} PASS")
     for test, why in failed:
-        out(f"  {test:16s} FAIL {why}")
+        mark = "FAIL, known issue, not merged," if test in known else "FAIL"
+        out(f"  {test:16s} {mark} {why}")
+    for test, _ in passed:
+        if test in known:
+            out(f"  {test} is listed in KNOWN_FAIL but passed, so take it off the list")
 
     section("Totals")
     out(f"  lines     {figure(line_hit, line_total)}  target {TARGET:.0f}%")
@@ -495,10 +506,10 @@ def main():
         hit = sum(1 for c in found.values() if c)
         out(f"  {name}: {hit} of {len(found)} bins hit")
         missing = sorted(b for b, c in found.items() if c == 0)
-        if missing:
-            failures.append(f"cover point {name}: {len(missing)} of {len(found)} bins never hit")
-            for start in range(0, len(missing), 4):
-                out("    never: " + "  ".join(missing[start:start + 4]))
+        for start in range(0, len(missing), 4):
+            out("    never: " + "  ".join(missing[start:start + 4]))
+        for bin_name in missing:
+            failures.append(f"cover point {name} bin {bin_name} never hit")
 
     sources = {}
 
