@@ -67,10 +67,14 @@ header is `sw/jmd_regs.h`.
 The test command used by CI is
 
 ```
-make lint test elab
+make lint test elab coverage formal mutants
 ```
 
-`.ci/run` installs what is missing and runs it. Other targets:
+`.ci/run` installs what is missing and runs it. The Makefile runs as many
+jobs at a time as `nproc` gives, unless `JOBS` is set, and prints the output of
+each job in one piece. The full-build harness library carries the coverage
+points, so `make coverage` reads the runs of `make test` instead of building
+and running the design again. Other targets:
 
 | target | what it does |
 | --- | --- |
@@ -80,9 +84,11 @@ make lint test elab
 | `make syn-stage` | synthesis and slow-corner timing of one level stage |
 | `make coverage` | line, branch and cover-point coverage of the top-level tests |
 | `make formal` | SymbiYosys proofs at small sizes and the same properties as SVA in Verilator |
+| `make measure-latency`, `make measure-rate` | print the latency and rate figures of their tests |
 
-Verilator 5.052, slang, Yosys, Verible, g++ and Python 3 with NumPy are
-needed. The OpenROAD flow with ASAP7 is needed for `make syn-stage` only.
+Verilator 5.052, slang, Yosys, SymbiYosys with Yices and Bitwuzla, Verible,
+g++ and Python 3 with NumPy are needed. The OpenROAD flow with ASAP7 is needed
+for `make syn-stage` only.
 
 ## Measured results
 
