@@ -63,7 +63,7 @@ elab-%: FORCE
 # Tests. A test listed in KNOWN_FAIL fails today and stands in the README's
 # known issues: it still runs on every `make test` and reports its result, but
 # does not stop the run.
-KNOWN_FAIL := top-llr_window
+KNOWN_FAIL :=
 
 test: $(patsubst %,test-%,$(filter-out $(KNOWN_FAIL),$(TESTS))) known-fail
 

@@ -243,13 +243,23 @@ o_lab_valid     1      out abort of the context's open block
 o_lab_ctx       CTX_W  out context
 =============== ====== === ===============================================
 
-One credit is one beat. A context sends a beat only with a credit. The count
+One credit is one beat. A context sends a beat only with a credit, and a
+context that holds a single credit sends its next beat without waiting for a
+second one, so a sink may grant one beat at a time and wait for it. Beats of
+other contexts can pass between any two beats of a context, so a context that
+receives its credits one at a time does not hold back the others. The count
 per context is 16 bits, and a sink must not grant more than 65535 beats
-ahead. A context reset keeps the credit count. When a context reset or a drain
-completes, after the context's last beat has been accepted, the block sends
-one abort for that context. The sink discards any block it has opened for the
-context, since that block will never end, and returns credits for the
-discarded beats as it normally would.
+ahead. A context reset keeps the credit count.
+
+When a context reset or a drain completes, after the context's last beat has
+been accepted, the block sends one abort for that context. A drain completes
+only after every beat of its blocks has left, so it waits for the credits
+those beats need. A reset can cut the open block after any beat. The beats
+that do leave are the first beats of the block in order and without a gap,
+and no beat of the context leaves after the abort until the context is enabled
+again. No credit is spent on a discarded beat. The sink discards any block it
+has opened for the context, since that block will never end, and returns
+credits for the discarded beats as it normally would.
 
 AXI4-Lite registers
 -------------------

@@ -589,17 +589,37 @@ whole and in issue order, so one packing register serves every context: a
 group starts on a fresh word, and its last word is written when its last
 vector arrives, with its upper half unused when the group ends in the lower
 beat. Each word keeps its beat count, ``TLAST`` and the byte count of a partial
-last beat. On odd cycles a round-robin pick reads the next word of a context
-that has a written word and a credit for each of its beats. The beats wait in
-a four-beat buffer that drives the stream, and a word is released when its
-last beat is accepted. A page goes back to the pool with the release of its
-sixteenth word.
+last beat. On odd cycles a round-robin pick reads the head word of a context
+that has a written word and at least one credit, and sends as many of the
+word's beats as its credits cover:
+
+============================================ ==================== =============
+head word                                    beats sent           word
+============================================ ==================== =============
+half word (one beat)                         low                  done
+full word, two credits or more               low and high         done
+full word, one credit                        low                  half-sent
+half-sent word                               high                 done
+============================================ ==================== =============
+
+A half-sent word stays at the head of its chain with the context's
+``second_r`` flag set, and the pick that finds the flag reads the word again
+and sends only its high beat. The arbiter moves past the context after each
+pick, so other contexts are served between the two halves. A context that
+runs out of credit in the middle of a word costs one pick per beat instead of
+one per two beats. Each pick charges its beats to the credit count. The beats
+wait in a four-beat buffer that drives the stream, and a word is released, with
+its words counted back, when its last beat is accepted, which happens once per
+word. A page goes back to the pool with the release of its sixteenth word.
 
 Vectors whose epoch is stale are dropped. Their words stay reserved until the
 context's flush, which releases everything the context holds. At a flush the
 context is no longer picked, the beats already picked leave, then its pages
-are freed and ``o_lab_valid`` is sent once. ``o_ctx_busy[c]`` stays high until
-that abort has been sent. The credit count is kept.
+are freed, ``second_r`` is cleared and ``o_lab_valid`` is sent once. The high
+beat of a word that was half-sent at the flush is dropped with the rest and
+never charged to the credits. ``o_ctx_busy[c]`` stays high until that abort
+has been sent. The credit count is kept. A drain raises the flush only after
+the last word has been released, so a half-sent word always finishes first.
 
 jmd_ctx
 -------

@@ -4,9 +4,11 @@
 // from the context's reserve first and then from the shared pages up to the
 // ceiling, so an issued group always has its words. Packed words are written
 // into the context's page chain on even cycles. On odd cycles a round-robin
-// pick reads the next word of a context that has both a word and the credits
-// for it. Words are released as their last beat leaves, and a page returns to
-// the pool with the release of its last word.
+// pick reads the next word of a context that has a word and a credit, and
+// sends as many of its beats as the credits allow. A word left half-sent
+// stays at the head of its chain and its second beat goes with a later pick.
+// Words are released as their last beat leaves, and a page returns to the
+// pool with the release of its last word.
 module jmd_egress
   import jmd_pkg::*;
 (
@@ -118,6 +120,11 @@ module jmd_egress
   logic                   pick;
   logic [      CTX_W-1:0] pick_ctx;
   logic [     ADDR_W-1:0] pick_addr;
+  logic [    NUM_CTX-1:0] second_r;
+  logic [    NUM_CTX-1:0] split_req;
+  logic [    NUM_CTX-1:0] pick_done;
+  logic                   pick_low;
+  logic                   pick_high;
   logic [            2:0] head_meta_r     [  NUM_CTX];
   logic [            2:0] head_meta       [  NUM_CTX];
   logic                   picked_r;
@@ -135,7 +142,6 @@ module jmd_egress
   logic [      CTX_W-1:0] release_ctx;
   logic [     PAGE_W-1:0] release_page;
   logic [   OFFSET_W-1:0] release_slot;
-  logic                   unused_grant;
 
   // Flush
   logic [    NUM_CTX-1:0] flush_wait_r;
@@ -235,9 +241,9 @@ module jmd_egress
     for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
       head_meta[ctx] = (meta_read_r && meta_read_ctx_r == CTX_W'(ctx)) ?
           meta_rdata : head_meta_r[ctx];
-      pick_req[ctx] = odd_r && room && ready_r[ctx] != '0 &&
-          (head_meta[ctx][META_HALF] ? credit_one[ctx] : credit_two[ctx]) &&
+      pick_req[ctx] = odd_r && room && ready_r[ctx] != '0 && credit_one[ctx] &&
           !flush_wait_r[ctx] && !i_ctx_flush[ctx];
+      split_req[ctx] = !second_r[ctx] && !head_meta[ctx][META_HALF] && !credit_two[ctx];
     end
   end
 
@@ -253,8 +259,27 @@ module jmd_egress
       .o_grant_valid(pick)
   );
 
-  assign unused_grant = ^pick_grant;
   assign pick_addr = {rd_page_r[pick_ctx], rd_slot_r[pick_ctx][OFFSET_W-1:0]};
+
+  // Beats of the pick. A full word on a single credit sends its low beat and
+  // keeps its place, and the pick that finds it half-sent sends the high beat.
+  assign pick_done = pick_grant & ~split_req;
+  assign pick_low  = !second_r[pick_ctx];
+  assign pick_high = !head_meta[pick_ctx][META_HALF] && !split_req[pick_ctx];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      second_r <= '0;
+    end else begin
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        if (finish && finish_ctx == CTX_W'(ctx)) begin
+          second_r[ctx] <= 1'b0;
+        end else if (pick_grant[ctx]) begin
+          second_r[ctx] <= split_req[ctx];
+        end
+      end
+    end
+  end
 
   jmd_ram_sp #(
       .DEPTH(EGR_WORDS),
@@ -320,6 +345,8 @@ module jmd_egress
       .i_pick        (pick),
       .i_pick_ctx    (pick_ctx),
       .i_pick_meta   (head_meta[pick_ctx]),
+      .i_pick_low    (pick_low),
+      .i_pick_high   (pick_high),
       .i_pick_page   (rd_page_r[pick_ctx]),
       .i_pick_slot   (rd_slot_r[pick_ctx][OFFSET_W-1:0]),
       .i_rdata       (ram_rdata),
@@ -357,7 +384,7 @@ module jmd_egress
 
       alloc_here = alloc && alloc_ctx_r == CTX_W'(ctx);
       write_here = write && wr_ctx == CTX_W'(ctx);
-      pick_here = pick && pick_ctx == CTX_W'(ctx);
+      pick_here = pick_done[ctx];
       free_here = page_free && release_ctx == CTX_W'(ctx);
 
       rsv_valid_nxt[ctx] = rsv_valid_r[ctx];
@@ -492,7 +519,7 @@ module jmd_egress
           words_rsv_r[ctx] <= words_rsv_r[ctx] + (rsv_here ? WORDS_W'(i_rsv_words) : '0) -
               WORDS_W'(release_word && release_ctx == CTX_W'(ctx));
           ready_r[ctx] <= ready_r[ctx] + WORDS_W'(write && wr_ctx == CTX_W'(ctx)) -
-              WORDS_W'(pick && pick_ctx == CTX_W'(ctx));
+              WORDS_W'(pick_done[ctx]);
         end
       end
       shared_used_r <= shared_nxt;
@@ -644,7 +671,38 @@ module jmd_egress
     end
   end
 
+  // Words whose every beat was picked and that are not released yet
+  logic [3:0] unreleased_r[NUM_CTX];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        unreleased_r[ctx] <= '0;
+      end
+    end else begin
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        unreleased_r[ctx] <= unreleased_r[ctx] + 4'(pick_done[ctx]) -
+            4'(release_word && release_ctx == CTX_W'(ctx));
+      end
+    end
+  end
+
   for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_check
+    a_second_holds_word :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        second_r[ctx] |-> ready_r[ctx] != '0 && !head_meta[ctx][META_HALF]);
+    a_second_on_credit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (pick_grant[ctx] && second_r[ctx]) |-> credit_one[ctx]);
+    a_split_on_one_credit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (pick_grant[ctx] && split_req[ctx]) |-> credit_one[ctx] && !credit_two[ctx]);
+    a_release_after_pick :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (release_word && release_ctx == CTX_W'(ctx)) |-> unreleased_r[ctx] != '0);
+    a_release_every_word :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        out_idle[ctx] |-> unreleased_r[ctx] == '0);
     a_words_used_within_reserved :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         words_written_r[ctx] <= words_rsv_r[ctx]);

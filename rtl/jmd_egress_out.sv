@@ -1,9 +1,11 @@
 // LLR stream output with downstream credits, beat buffer and word release.
 //
-// A picked word is read from the egress RAM and split into one or two beats
-// in the next cycle. The beats wait in a four-entry buffer that drives the
-// stream, so backpressure never reaches the RAM read. A word is released when
-// its last beat is accepted.
+// A picked word is read from the egress RAM and gives the beats the pick asked
+// for in the next cycle: both, only the low one (a half word, or a full word
+// on a single credit) or only the high one (the rest of a half-sent word).
+// The beats wait in a four-entry buffer that drives the stream, so
+// backpressure never reaches the RAM read. A word is released when its last
+// beat is accepted.
 module jmd_egress_out
   import jmd_pkg::*;
 #(
@@ -16,6 +18,8 @@ module jmd_egress_out
     input  logic                    i_pick,
     input  logic [       CTX_W-1:0] i_pick_ctx,
     input  logic [             2:0] i_pick_meta,
+    input  logic                    i_pick_low,
+    input  logic                    i_pick_high,
     input  logic [      PAGE_W-1:0] i_pick_page,
     input  logic [      SLOT_W-1:0] i_pick_slot,
     input  logic [  EGR_WORD_W-1:0] i_rdata,
@@ -65,6 +69,8 @@ module jmd_egress_out
   logic                     picked_r;
   logic  [       CTX_W-1:0] picked_ctx_r;
   logic  [             2:0] picked_meta_r;
+  logic                     picked_low_r;
+  logic                     picked_high_r;
   logic  [      PAGE_W-1:0] picked_page_r;
   logic  [      SLOT_W-1:0] picked_slot_r;
   beat_t                    beat_low;
@@ -92,6 +98,8 @@ module jmd_egress_out
     if (i_pick) begin
       picked_ctx_r  <= i_pick_ctx;
       picked_meta_r <= i_pick_meta;
+      picked_low_r  <= i_pick_low;
+      picked_high_r <= i_pick_high;
       picked_page_r <= i_pick_page;
       picked_slot_r <= i_pick_slot;
     end
@@ -131,7 +139,7 @@ module jmd_egress_out
     beat_high.release_word = 1'b1;
     beat_high.page = picked_page_r;
     beat_high.slot = picked_slot_r;
-    push_count = picked_r ? (half ? 2'd1 : 2'd2) : 2'd0;
+    push_count = picked_r ? 2'(picked_low_r) + 2'(picked_high_r) : 2'd0;
   end
 
   // Beat buffer
@@ -148,11 +156,11 @@ module jmd_egress_out
   end
 
   always_ff @(posedge i_clk) begin
-    if (picked_r) begin
+    if (picked_r && picked_low_r) begin
       buffer_r[PTR_W'(head_r+PTR_W'(count_r))] <= beat_low;
-      if (!picked_meta_r[META_HALF]) begin
-        buffer_r[PTR_W'(head_r+PTR_W'(count_r)+1'b1)] <= beat_high;
-      end
+    end
+    if (picked_r && picked_high_r) begin
+      buffer_r[PTR_W'(head_r+PTR_W'(count_r)+PTR_W'(picked_low_r))] <= beat_high;
     end
   end
 
@@ -185,7 +193,7 @@ module jmd_egress_out
         logic       grant_here;
         logic       accept_here;
         pick_here = i_pick && i_pick_ctx == CTX_W'(ctx);
-        beats = i_pick_meta[META_HALF] ? 2'd1 : 2'd2;
+        beats = 2'(i_pick_low) + 2'(i_pick_high);
         grant_here = i_lcr_valid && i_lcr_ctx == CTX_W'(ctx);
         accept_here = accept && buffer_r[head_r].ctx == CTX_W'(ctx);
         credit_r[ctx] <= credit_r[ctx] +
@@ -243,12 +251,16 @@ module jmd_egress_out
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (i_lcr_valid && i_lcr_ctx == CTX_W'(ctx)) |->
         32'(credit_r[ctx]) + 32'(i_lcr_count) <= 32'(2 ** LLR_CREDIT_W - 1));
-    a_pick_with_credit :
+    a_pick_within_credit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (i_pick && i_pick_ctx == CTX_W'(ctx)) |->
-        (i_pick_meta[META_HALF] ? o_credit_one[ctx] : o_credit_two[ctx]));
+        32'(credit_r[ctx]) >= 32'(i_pick_low) + 32'(i_pick_high));
   end
 
+  a_pick_beats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pick |-> (i_pick_low || i_pick_high) &&
+      !(i_pick_meta[META_HALF] && i_pick_high) && !(i_pick_meta[META_HALF] && !i_pick_low));
   a_pick_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pick |-> o_room && !picked_r);
   a_buffer_bound :

@@ -131,6 +131,8 @@ module tb_pool_egress
   int                          received      [NUM_CTX];
   bit                          withhold      [NUM_CTX];
   int                          withhold_since[NUM_CTX];
+  bit                          trickle       [NUM_CTX];
+  int                          trickle_since [NUM_CTX];
   bit                          ready_r;
   bit                          stalled_r;
   beat_t                       stalled_beat;
@@ -152,6 +154,9 @@ module tb_pool_egress
   int                          drain_total;
   int                          partial_total;
   int                          half_total;
+  int                          split_total;
+  int                          split_flushed;
+  int                          trickle_beats;
 
   function automatic void error(string text);
     if (errors < 20) begin
@@ -320,11 +325,30 @@ module tb_pool_egress
     return 1'b0;
   endfunction
 
-  // Sinks grant ahead of the beats, and one context at times holds back
+  // Sinks grant ahead of the beats. At times one context holds back, and
+  // another grants a single beat only once the previous one has arrived.
   function automatic void grant();
     int ctx;
     int count;
     ctx = rng.range(0, NUM_CTX - 1);
+    if (trickle[ctx]) begin
+      if (!traffic || cycle - trickle_since[ctx] > 3000) begin
+        trickle[ctx] = 1'b0;
+      end else begin
+        if (granted[ctx] == received[ctx]) begin
+          granted[ctx] += 1;
+          lcr_valid <= 1'b1;
+          lcr_ctx   <= CTX_W'(ctx);
+          lcr_count <= CREDIT_W'(1);
+        end
+        return;
+      end
+    end
+    if (NUM_CTX > 2 && ctx == 2 && traffic && rng.chance(2)) begin
+      trickle[ctx] = 1'b1;
+      trickle_since[ctx] = cycle;
+      return;
+    end
     if (withhold[ctx] && traffic) begin
       if (cycle - withhold_since[ctx] > 4000 && rng.chance(1)) begin
         withhold[ctx] = 1'b0;
@@ -363,6 +387,9 @@ module tb_pool_egress
       int ctx = int'(llr_tid);
       beats_total++;
       received[ctx]++;
+      if (trickle[ctx]) begin
+        trickle_beats++;
+      end
       if (received[ctx] > granted[ctx]) begin
         error($sformatf("context %0d beat without credit", ctx));
       end
@@ -505,6 +532,9 @@ module tb_pool_egress
     ctx_flush = '0;
     o_done = 1'b0;
     errors = 0;
+    split_total = 0;
+    split_flushed = 0;
+    trickle_beats = 0;
     cycle = 0;
     traffic = 1'b1;
     last_issue = -10;
@@ -538,6 +568,7 @@ module tb_pool_egress
       granted[ctx] = 0;
       received[ctx] = 0;
       withhold[ctx] = 1'b0;
+      trickle[ctx] = 1'b0;
       lab_due[ctx] = 1'b0;
       pending_valid[ctx] = 1'b0;
       vectors_sent[ctx] = 0;
@@ -568,6 +599,12 @@ module tb_pool_egress
       end
 
       check_outputs();
+      if (u_dut.pick && (u_dut.pick_grant & u_dut.split_req) != '0) begin
+        split_total++;
+      end
+      if ((ctx_flush & u_dut.second_r) != '0) begin
+        split_flushed++;
+      end
       for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
         control(ctx);
       end
@@ -624,19 +661,22 @@ module tb_pool_egress
               ));
       end
     end
-    if (beats_total < CYCLES / 8 || flush_total < 2 || drain_total < 1 || stale_total == 0) begin
+    if (beats_total < CYCLES / 8 || flush_total < 2 || drain_total < 1 || stale_total == 0 ||
+        split_total == 0 || (NUM_CTX > 2 && trickle_beats == 0)) begin
       error($sformatf(
-            "too little traffic: %0d beats, %0d flushes, %0d drains, %0d stale",
+            "too little traffic: %0d beats, %0d flushes, %0d drains, %0d stale, %0d split words, %0d trickled beats",
             beats_total,
             flush_total,
             drain_total,
-            stale_total
+            stale_total,
+            split_total,
+            trickle_beats
             ));
     end
     $display(
-        "egress: %0d groups, %0d beats, %0d half words, %0d partial beats, %0d flushes (%0d drains), %0d stale vectors, %0d errors",
-        groups_total, beats_total, half_total, partial_total, flush_total, drain_total,
-        stale_total, errors);
+        "egress: %0d groups, %0d beats, %0d half words, %0d words sent on one credit at a time (%0d cut by a flush), %0d trickled beats, %0d partial beats, %0d flushes (%0d drains), %0d stale vectors, %0d errors",
+        groups_total, beats_total, half_total, split_total, split_flushed, trickle_beats,
+        partial_total, flush_total, drain_total, stale_total, errors);
     o_errors = errors;
     o_done   = 1'b1;
   end

@@ -93,6 +93,7 @@ names the make target that measured it.
 | --- | --- | --- | --- |
 | sustained rate, one context, Nr 16, Nt 8, 96-vector blocks | 4 cycles per vector | 4.000 cycles per vector | `test-top-rate_one_ctx` |
 | rate of the other contexts while one decoder withholds credits | 4 cycles per vector | 4.000 cycles per vector | `test-top-withhold` |
+| rate of the other contexts while one decoder grants one beat at a time | 4 cycles per vector | 4.000 (QPSK Nt 2), 3.972 (64QAM Nt 8) cycles per vector | `test-top-trickle`, `test-top-trickle_heavy` |
 | last sample beat to last LLR beat, 16-vector group, K 16 | 400 cycles (from group issue) | 352 cycles (includes the ingress, so an upper bound) | `test-top-latency` |
 | sorted QR, 16 x 8 with write-back | 384 cycles | 351 cycles worst | `test-sqrd-full` |
 | level stage latency (lvl and bmrg) | 18 cycles | 16 cycles (15 in the reduced build) | `test-lvl` |
@@ -112,11 +113,6 @@ neighbours, not from the top level.
 Each line is a failing test, a missed or unmeasured target, or a missing
 feature, with its reason.
 
-- `test-top-llr_window` fails on the full build: an LLR sink that grants one
-  beat at a time hangs its context, because the egress sends a whole 256-bit
-  word and waits for credit for both beats. Windows of two beats or more
-  work. The same hang appears in `test-top-multi` at seed 2 (seed 1, used by
-  CI, passes). The test runs on every `make test` through `KNOWN_FAIL`.
 - The committed-rate target is met over a whole run but not in every
   16,384-cycle window: the worst window gave the committed context 24.61%
   against 25% (`test-sched`, behavioural neighbours).
@@ -128,8 +124,7 @@ feature, with its reason.
   for both.
 - `make coverage` measures 98.57% of lines and 97.65% of branches but fails on
   its cover points: no test issues a zero-column channel, 23 of the 63 mode,
-  K and Nt combinations are never issued, and `llr_window` fails. It is not in
-  CI yet.
+  K and Nt combinations are never issued. It is not in CI yet.
 - `make formal` passes (11 unbounded proofs of the FIFO, arbiter, page pool,
   bank state machine, merge network and AXI tracker, see `doc/formal.rst`)
   but is not in CI yet. `make mutants` is not in CI either. The mutant table
