@@ -340,7 +340,7 @@ offset  name         type fields
 0x40    CTX_CMD      WO   [0] ENABLE, [1] DRAIN, [2] RESET
 0x44    CTX_STATE    RO   [2:0] state, [11:8] epoch
 0x48    FAULT        RO   [0] AXI_ERR, [1] DESC_ERR, [2] RING_ERR, [3] LEN_ERR
-0x4C    EVENT        W1C  [0] FAULT, [1] RESET_DONE, [2] DRAIN_DONE, [3] CFG_ERR, [4] CFG_BUSY
+0x4C    EVENT        W1C  [0] FAULT, [1] RESET_DONE, [2] DRAIN_DONE, [3] CFG_ERR, [4] CFG_BUSY, [5] RSV_ERR
 0x50    EVENT_EN     RW   enables of the EVENT bits
 0x54    STAT_VEC     RO   vectors detected
 0x58    STAT_BLK     RO   blocks whose last LLR beat has left
@@ -425,12 +425,26 @@ Egress space
 
 The egress memory holds 1024 words of 256 bits in 64 pages of 16 words.
 Each context holds ``EGR_RSV`` reserve pages, and may take shared pages up to
-its ceiling. The sum of all contexts' reserves must not exceed 64 pages; an
-``EGR_RSV`` write that would exceed it is ignored. A group takes
-``ceil(L Nt 2 b / 32)`` words (``L`` vectors) and starts on a fresh word. The
-minimum reserve for a mode is ``ceil(G / 16) + 1`` pages, where ``G`` is the
-words of a 16-vector group in that mode, so that a group can be placed at any
-alignment.
+its ceiling. A group takes ``ceil(L Nt 2 b / 32)`` words (``L`` vectors) and
+starts on a fresh word. The minimum reserve for a mode is ``ceil(G / 16) + 1``
+pages, where ``G = Nt b`` is the words of a 16-vector group in that mode, so
+that a group can be placed at any alignment. For example, Nt 8 with 64QAM has
+``G = 24`` and needs 3 pages, and every mode with ``G`` up to 16 needs 2.
+
+The reserve of a context always covers its configuration in force and its
+pending one. A commit is checked against the reserve (see `Configuration
+commit`_), and an ``EGR_RSV`` write while the context is DISABLED is
+rejected, with ``EVENT.RSV_ERR`` set and both fields of ``EGR_RSV`` left as
+they were, when either
+
+* the sum of all contexts' reserves would exceed 64 pages, or
+* the new reserve is below the minimum of ``CFG_ACTIVE``, or below the minimum
+  of the pending configuration while ``CFG_STATUS.PENDING`` is set.
+
+To move a context to a mode with a smaller minimum and then lower its
+reserve, software commits the new mode first and writes ``EGR_RSV`` once the
+mode is in force. An ``EGR_RSV`` write while the context is not DISABLED is
+ignored without an event, like the other fields written only while disabled.
 
 Interrupt
 ~~~~~~~~~
@@ -452,6 +466,9 @@ CTX_CMD RESET while the context's QR job runs            the job finishes and is
 CTX_CMD RESET in the cycle a fault is raised             the reset wins, FAULT is cleared at completion
 Two contexts' credit messages                            ``i_lcr`` takes one per cycle
 A fault on a context already FAULTED                     cause bits accumulate, one event
+EGR_RSV write while a commit is pending                  checked against the larger of the
+                                                         minimums of the configuration in
+                                                         force and the pending one
 ======================================================== ======================================
 
 Arithmetic

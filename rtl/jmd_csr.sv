@@ -4,7 +4,9 @@
 // the cycle they are presented. CFG and CFG_CLAMP are a shadow that CFG_COMMIT
 // checks and then applies at once, makes pending for descriptor RING_PROD, or
 // rejects with an event. A pending configuration comes into force when jmd_jobq
-// reads that descriptor (i_cfg_apply).
+// reads that descriptor (i_cfg_apply). An EGR_RSV write is checked against the
+// pool and against the reserve that the configurations in force and pending
+// need, and is rejected with an event as well.
 module jmd_csr
   import jmd_pkg::*;
 #(
@@ -112,12 +114,13 @@ module jmd_csr
 
   // Values
   localparam logic [AXIL_DW-1:0] ID_VALUE = 32'h4A4D_4401;
-  localparam int EVENTS = 5;
+  localparam int EVENTS = 6;
   localparam int EVT_FAULT = 0;
   localparam int EVT_RESET_DONE = 1;
   localparam int EVT_DRAIN_DONE = 2;
   localparam int EVT_CFG_ERR = 3;
   localparam int EVT_CFG_BUSY = 4;
+  localparam int EVT_RSV_ERR = 5;
   localparam int CMD_ENABLE = 0;
   localparam int CMD_DRAIN = 1;
   localparam int CMD_RESET = 2;
@@ -209,6 +212,7 @@ module jmd_csr
   logic  [ RSV_SUM_W-1:0] rsv_sum_r;
   logic  [ RSV_SUM_W-1:0] rsv_sum_new;
   logic                   rsv_fits;
+  logic  [   NUM_CTX-1:0] rsv_take;
   logic  [   NUM_CTX-1:0] irq_status;
   logic                   irq_r;
 
@@ -313,6 +317,9 @@ module jmd_csr
     logic                  commit_pend;
     logic                  commit_busy;
     logic                  commit_err;
+    logic [           7:0] rsv_min;
+    logic                  rsv_write;
+    logic                  rsv_err;
     logic [    EVENTS-1:0] event_set;
     logic [    EVENTS-1:0] event_w1c;
 
@@ -367,6 +374,22 @@ module jmd_csr
       end
     end
 
+    // Reserve write
+    // A pending configuration was checked against the reserve at its commit,
+    // so the reserve must keep covering it until it comes into force.
+    always_comb begin
+      logic [7:0] pending_min;
+      rsv_min = reserve_min(active_r[c].nt, active_r[c].mod);
+      pending_min = reserve_min(pending_r[c].nt, pending_r[c].mod);
+      if (pending_valid_r[c] && pending_min > rsv_min) begin
+        rsv_min = pending_min;
+      end
+    end
+
+    assign rsv_write = wr_reg[R_EGR_RSV] && disabled;
+    assign rsv_take[c] = rsv_write && rsv_fits && wr_data[7:0] >= rsv_min;
+    assign rsv_err = rsv_write && !rsv_take[c];
+
     // Shadow configuration
     // Fields are stored as written, in range or not, and checked at commit.
     always_ff @(posedge i_clk) begin
@@ -413,7 +436,7 @@ module jmd_csr
         if (wr_reg[R_SMP_CEIL] && disabled) begin
           smp_ceil_r[c] <= wr_data[7:0];
         end
-        if (wr_reg[R_EGR_RSV] && disabled && rsv_fits) begin
+        if (rsv_take[c]) begin
           egr_rsv_r[c]  <= wr_data[7:0];
           egr_ceil_r[c] <= wr_data[23:16];
         end
@@ -460,6 +483,7 @@ module jmd_csr
     assign event_set[EVT_DRAIN_DONE] = i_evt_drain_done[c];
     assign event_set[EVT_CFG_ERR] = commit_err;
     assign event_set[EVT_CFG_BUSY] = commit_busy;
+    assign event_set[EVT_RSV_ERR] = rsv_err;
     assign event_w1c = wr_reg[R_EVENT] ? wr_data[EVENTS-1:0] : '0;
     assign event_nxt[c] = (event_r[c] & ~event_w1c) | event_set;
     assign event_en_nxt[c] = wr_reg[R_EVENT_EN] ? wr_data[EVENTS-1:0] : event_en_r[c];
@@ -501,8 +525,7 @@ module jmd_csr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rsv_sum_r <= RSV_SUM_W'(NUM_CTX * EGR_RSV_DEFAULT);
-    end else if (wr_valid && wr_is_ctx && wr_word == R_EGR_RSV &&
-                 i_ctx_state[wr_ctx] == CTX_DISABLED && rsv_fits) begin
+    end else if (rsv_take != '0) begin
       rsv_sum_r <= rsv_sum_new;
     end
   end
@@ -614,13 +637,21 @@ module jmd_csr
     end
   end
 
+  a_one_reserve_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(rsv_take));
   a_irq_follows_status :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == (irq_status != '0));
 
-  // Only checked configurations come into force
+  // Only checked configurations come into force, and the reserve covers them
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
       for (int c = 0; c < NUM_CTX; c++) begin
+        a_reserve_covers_active :
+        assert (egr_rsv_r[c] >= reserve_min(active_r[c].nt, active_r[c].mod));
+        a_reserve_covers_pending :
+        assert (!pending_valid_r[c] || egr_rsv_r[c] >= reserve_min(
+            pending_r[c].nt, pending_r[c].mod
+        ));
         a_active_valid :
         assert (mode_in_range(active_r[c].nr, active_r[c].nt, active_r[c].mod, active_r[c].k));
         a_pending_valid :

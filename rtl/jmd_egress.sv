@@ -728,9 +728,18 @@ module jmd_egress
   // Reserves change only while their contexts are disabled, and the shared
   // total follows one cycle later, so the check skips that cycle.
   logic [RSV_SUM_W-1:0] rsv_sum_q;
+  logic [          7:0] egr_rsv_q [NUM_CTX];
 
   always_ff @(posedge i_clk) begin
     rsv_sum_q <= rsv_sum;
+    egr_rsv_q <= i_egr_rsv;
+  end
+
+  for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_reserve_check
+    a_reserve_changes_empty :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_egr_rsv[ctx] != egr_rsv_q[ctx] |->
+        held_rsv_r[ctx] == '0 && held_shared_r[ctx] == '0 && words_rsv_r[ctx] == '0);
   end
 
   a_pool_covers_entitlement :

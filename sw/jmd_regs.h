@@ -126,6 +126,10 @@
 #define JMD_EGR_RSV_CEIL_SHIFT 16
 #define JMD_EGR_RSV_CEIL_MASK 0x00FF0000u
 
+/* Smallest EGR_RSV reserve for a mode (MOD 0, 1 or 2) */
+#define JMD_EGR_RSV_MIN(nt, mod) \
+  (((uint32_t)(nt) * ((uint32_t)(mod) + 1u) + 15u) / 16u + 1u)
+
 /* RING_BASE_LO, RING_BASE_HI */
 #define JMD_RING_BASE_LO_ADDR_SHIFT 4
 #define JMD_RING_BASE_LO_ADDR_MASK 0xFFFFFFF0u
@@ -173,6 +177,7 @@
 #define JMD_EVENT_DRAIN_DONE 0x00000004u
 #define JMD_EVENT_CFG_ERR 0x00000008u
 #define JMD_EVENT_CFG_BUSY 0x00000010u
+#define JMD_EVENT_RSV_ERR 0x00000020u
 
 /* STAT_CLR */
 #define JMD_STAT_CLR_CLEAR 0x00000001u

@@ -50,6 +50,7 @@ constexpr uint32_t kEvtResetDone = 2;
 constexpr uint32_t kEvtDrainDone = 4;
 constexpr uint32_t kEvtCfgErr = 8;
 constexpr uint32_t kEvtCfgBusy = 16;
+constexpr uint32_t kEvtRsvErr = 32;
 
 constexpr uint32_t kFaultAxi = 1;
 constexpr uint32_t kFaultDesc = 2;

@@ -783,14 +783,24 @@ void test_reconfig(Harness &h) {
   if ((h.regs.read(base + reg::kEvent) & 0x18) != reg::kEvtCfgErr) h.env.fail("commit with K code 3 not rejected");
   h.regs.write(base + reg::kEvent, 0x18);
 
-  // An egress reserve below the mode's minimum
+  // An egress reserve below the minimum of the mode in force is refused
   const uint32_t b2 = reg::ctx(2, 0);
+  const uint32_t rsv_before = h.regs.read(b2 + reg::kEgrRsv);
   h.regs.write(b2 + reg::kEgrRsv, 1);
-  h.regs.write(b2 + reg::kCfg, h.cfg_word(make_mode(4, 2, 0, 4)));
-  h.regs.write(b2 + reg::kCfgCommit, 1);
-  if ((h.regs.read(b2 + reg::kEvent) & 0x18) != reg::kEvtCfgErr)
-    h.env.fail("ctx=2: commit with a 1-page egress reserve not rejected");
-  h.regs.write(b2 + reg::kEvent, 0x1F);
+  if ((h.regs.read(b2 + reg::kEvent) & reg::kEvtRsvErr) == 0)
+    h.env.fail("ctx=2: a 1-page egress reserve not refused with RSV_ERR");
+  h.expect_reg(b2 + reg::kEgrRsv, rsv_before, "ctx=2: EGR_RSV after a refused write");
+  // A commit of a mode that needs more than the reserve (only the full build
+  // has a mode over 2 pages)
+  if (3 * b.nt_max > 16) {
+    h.regs.write(b2 + reg::kEgrRsv, 2);
+    h.regs.write(b2 + reg::kCfg, h.cfg_word(make_mode(b.nr_max, b.nt_max, 2, 4)));
+    h.regs.write(b2 + reg::kCfgCommit, 1);
+    if ((h.regs.read(b2 + reg::kEvent) & 0x18) != reg::kEvtCfgErr)
+      h.env.fail("ctx=2: commit of a 3-page mode with a 2-page egress reserve not rejected");
+    h.regs.write(b2 + reg::kEgrRsv, rsv_before);
+  }
+  h.regs.write(b2 + reg::kEvent, 0x3F);
 
   h.send(0, 20, random_channel(h));
   h.send(1, 20, random_channel(h));

@@ -47,6 +47,8 @@ module tb_csr;
   localparam logic [31:0] EVT_RESET_DONE = 32'h02;
   localparam logic [31:0] EVT_CFG_ERR = 32'h08;
   localparam logic [31:0] EVT_CFG_BUSY = 32'h10;
+  localparam logic [31:0] EVT_RSV_ERR = 32'h20;
+  localparam logic [31:0] EVT_ALL = 32'h3F;
 
   logic                        clk;
   logic                        rst_n;
@@ -418,6 +420,7 @@ module tb_csr;
     check_reg("RING_SIZE running", ctx_addr(c, R_RING_SIZE), 32'd12);
     check_reg("SMP_CEIL running", ctx_addr(c, R_SMP_CEIL), 32'h77);
     check_reg("EGR_RSV running", ctx_addr(c, R_EGR_RSV), 32'd3 | (32'(EGR_SHARED / 2) << 16));
+    check_reg("no event for a write while running", ctx_addr(c, R_EVENT), 32'h0);
     check_reg("RING_PROD running", ctx_addr(c, R_RING_PROD), 32'h1234);
     expect_eq("o_ring_prod", 32'(ring_prod[c]), 32'h1234);
 
@@ -535,7 +538,7 @@ module tb_csr;
     write(ctx_addr(c, R_CFG_COMMIT), 32'h1);
     check_reg("2 pages refuse a 64QAM group over 16 words", ctx_addr(c, R_EVENT),
               (NT_MAX * 3 > 16) ? EVT_CFG_ERR : 32'h0);
-    write(ctx_addr(c, R_EVENT), 32'h1F);
+    write(ctx_addr(c, R_EVENT), EVT_ALL);
     write(ctx_addr(c, R_EGR_RSV), 32'd3 | (32'(EGR_SHARED / 2) << 16));
   endtask
 
@@ -582,10 +585,13 @@ module tb_csr;
     check_reg("reserve up to the pool", ctx_addr(c0, R_EGR_RSV), 32'(room - 3) | 32'h0005_0000);
     check_reg("POOLS egress at zero", A_POOLS, 32'(SMP_SHARED));
     write(ctx_addr(c1, R_EGR_RSV), 32'd4);
-    check_reg("reserve past the pool ignored", ctx_addr(c1, R_EGR_RSV),
+    check_reg("reserve past the pool refused", ctx_addr(c1, R_EGR_RSV),
               32'd3 | (32'(EGR_SHARED / 2) << 16));
+    check_reg("RSV_ERR for a reserve past the pool", ctx_addr(c1, R_EVENT), EVT_RSV_ERR);
+    write(ctx_addr(c1, R_EVENT), EVT_RSV_ERR);
     write(ctx_addr(c1, R_EGR_RSV), 32'd2);
     check_reg("smaller reserve taken", ctx_addr(c1, R_EGR_RSV), 32'd2);
+    check_reg("no event for a reserve taken", ctx_addr(c1, R_EVENT), 32'h0);
     check_reg("POOLS egress", A_POOLS, 32'(SMP_SHARED) | (32'd1 << 16));
     expect_eq("o_egr_rsv", 32'(egr_rsv[c0]), 32'(room - 3));
     expect_eq("o_egr_ceil", 32'(egr_ceil[c0]), 32'h5);
@@ -594,12 +600,87 @@ module tb_csr;
     check_reg("POOLS restored", A_POOLS, 32'(SMP_SHARED) | (32'(EGR_SHARED) << 16));
   endtask
 
+  // Reserve below the minimum of the configuration in force or pending
+  function automatic int reserve_pages(int nt, int mod);
+    return (nt * (mod + 1) + 15) / 16 + 1;
+  endfunction
+
+  function automatic logic [31:0] event_en_of(int c);
+    return 32'(u_dut.event_en_r[c]);
+  endfunction
+
+  task automatic expect_reserve_refused(string what, int c, logic [31:0] data, logic [31:0] held);
+    logic [31:0] pools;
+    read(A_POOLS, pools);
+    write(ctx_addr(c, R_EGR_RSV), data);
+    check_reg({what, ": EGR_RSV kept"}, ctx_addr(c, R_EGR_RSV), held);
+    check_reg({what, ": RSV_ERR"}, ctx_addr(c, R_EVENT), EVT_RSV_ERR);
+    check_reg({what, ": POOLS kept"}, A_POOLS, pools);
+    expect_eq({what, ": o_egr_rsv kept"}, 32'(egr_rsv[c]), 32'(held[7:0]));
+    expect_eq({what, ": o_egr_ceil kept"}, 32'(egr_ceil[c]), 32'(held[23:16]));
+    if (irq != ((event_en_of(c) & EVT_RSV_ERR) != 0)) begin
+      error({what, ": o_irq does not follow RSV_ERR and its enable"});
+    end
+    write(ctx_addr(c, R_EVENT), EVT_RSV_ERR);
+  endtask
+
+  task automatic test_reserve_min();
+    int          c = int'(rng.below(NUM_CTX));
+    int          heavy_min = reserve_pages(NT_MAX, 2);
+    logic [31:0] light = cfg_value(4, 2, 0, 0, 16);
+    logic [31:0] heavy = cfg_value(NR_MAX, NT_MAX, 2, 0, 16);
+    logic [31:0] held;
+
+    // In force: the heavy mode needs heavy_min pages
+    write(ctx_addr(c, R_EGR_RSV), 32'(heavy_min) | 32'h0009_0000);
+    write(ctx_addr(c, R_CFG), heavy);
+    write(ctx_addr(c, R_CFG_COMMIT), 32'h1);
+    check_reg("heavy mode in force", ctx_addr(c, R_CFG_ACTIVE), heavy);
+    held = 32'(heavy_min) | 32'h0009_0000;
+    write(ctx_addr(c, R_EVENT_EN), EVT_RSV_ERR);
+    expect_reserve_refused("one page short of the mode in force", c,
+                           32'(heavy_min - 1) | 32'h0004_0000, held);
+    if (irq) begin
+      error("interrupt still high after RSV_ERR was cleared");
+    end
+    write(ctx_addr(c, R_EVENT_EN), 32'h0);
+    expect_reserve_refused("reserve of 0", c, 32'h0000_0000, held);
+    write(ctx_addr(c, R_EGR_RSV), 32'(heavy_min) | 32'h0004_0000);
+    check_reg("reserve at the minimum taken", ctx_addr(c, R_EGR_RSV),
+              32'(heavy_min) | 32'h0004_0000);
+    check_reg("no event at the minimum", ctx_addr(c, R_EVENT), 32'h0);
+
+    // Pending: light in force, heavy pending for descriptor 1
+    write(ctx_addr(c, R_CFG), light);
+    write(ctx_addr(c, R_CFG_COMMIT), 32'h1);
+    check_reg("light mode in force", ctx_addr(c, R_CFG_ACTIVE), light);
+    write(ctx_addr(c, R_RING_PROD), 32'd1);
+    write(ctx_addr(c, R_CFG), heavy);
+    write(ctx_addr(c, R_CFG_COMMIT), 32'h1);
+    check_reg("heavy mode pending", ctx_addr(c, R_CFG_STATUS), 32'h0001_0001);
+    held = 32'(heavy_min) | 32'h0004_0000;
+    expect_reserve_refused("one page short of the pending mode", c, 32'(heavy_min - 1), held);
+
+    // Once the pending mode is dropped the light minimum applies
+    ctx_flush[c] <= 1'b1;
+    @(posedge clk);
+    ctx_flush[c] <= 1'b0;
+    check_reg("pending dropped", ctx_addr(c, R_CFG_STATUS), 32'h0);
+    write(ctx_addr(c, R_EGR_RSV), 32'(reserve_pages(2, 0)) | 32'h0004_0000);
+    check_reg("light minimum taken", ctx_addr(c, R_EGR_RSV), 32'(reserve_pages(2, 0
+              )) | 32'h0004_0000);
+    check_reg("no event at the light minimum", ctx_addr(c, R_EVENT), 32'h0);
+    expect_reserve_refused("one page short of the light mode", c, 32'(reserve_pages(2, 0) - 1),
+                           32'(reserve_pages(2, 0)) | 32'h0004_0000);
+    write(ctx_addr(c, R_EGR_RSV), 32'd3 | (32'(EGR_SHARED / 2) << 16));
+  endtask
+
   // Events, interrupt, commands and statistics
   task automatic test_events();
     int c = int'(rng.below(NUM_CTX));
 
     write(ctx_addr(c, R_EVENT_EN), 32'hFFFF_FFFF);
-    check_reg("EVENT_EN", ctx_addr(c, R_EVENT_EN), 32'h1F);
+    check_reg("EVENT_EN", ctx_addr(c, R_EVENT_EN), EVT_ALL);
     if (irq) begin
       error("interrupt without an event");
     end
@@ -783,6 +864,7 @@ module tb_csr;
     test_commit();
     test_commit_races();
     test_reserve_pool();
+    test_reserve_min();
     test_events();
     test_same_cycle();
 

@@ -139,8 +139,6 @@ feature, with its reason.
   kills of M08 and M10 do not count because the context testbench failed
   without them at that time. All of it has to be run again on the committed
   tree.
-- An `EGR_RSV` write is checked against the pool only, so it can lower a
-  reserve below the minimum of the configuration already in force.
 - The rank threshold (a squared norm below 64) sits near the rounding noise,
   so with zero noise variance an exactly dependent column can be normalized
   from noise instead of being flagged deficient. Both models agree on the
