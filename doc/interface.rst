@@ -292,8 +292,12 @@ The slave takes one write and one read at a time. A write needs both its
 address and data, in either order. Responses are always OKAY. Reads of
 unmapped addresses return 0, and writes to them or to read-only fields are
 ignored. Byte strobes are honoured only as a whole: a write with ``WSTRB``
-other than ``4'hF`` is ignored. A read and a write accepted in the same cycle
-are both done, and the read returns the value before the write.
+other than ``4'hF`` is ignored. A write is performed in the cycle after the
+later of its address and data has been accepted, or later if the previous
+write's response has not been taken yet, and takes effect from the cycle after
+that. A read returns the registers as they are in the cycle after
+its address has been accepted. A read and a write accepted in the same cycle
+therefore meet in one cycle, and the read returns the value before the write.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -405,7 +409,12 @@ context's sample and egress space, sends a sample-credit clear and an LLR
 abort, sets ``RING_PROD`` and ``RING_CONS`` to 0, clears FAULT and any pending
 configuration, and returns the context to DISABLED with ``EVENT.DRAIN_DONE`` or
 ``EVENT.RESET_DONE``. Configuration in force, shares, reserves and statistics
-are kept. A command that does not apply to the current state is ignored.
+are kept. A command that does not apply to the state in the cycle its write
+is performed is ignored. That is the state a read accepted together with the
+write returns. For example, ``ENABLE`` written while a reset is in its last
+RESETTING cycle is ignored, even though the context is DISABLED one cycle
+later. A ``DRAIN`` that applies still gives way to a fault raised in that cycle
+or the next one.
 
 A fault moves RUNNING or DRAINING to FAULTED, sets the cause in ``FAULT`` and
 sets ``EVENT.FAULT``. Only that context stops.
@@ -449,7 +458,13 @@ ignored without an event, like the other fields written only while disabled.
 Interrupt
 ~~~~~~~~~
 
-``o_irq`` is the OR over contexts of ``EVENT & EVENT_EN``.
+``o_irq`` is the OR over contexts of ``EVENT & EVENT_EN``, and is high in
+exactly the cycles in which ``IRQ_STATUS`` is nonzero. An event bit is set
+from the cycle after its cause: ``RESET_DONE`` and ``DRAIN_DONE`` one cycle
+after ``CTX_STATE`` first shows DISABLED, ``FAULT`` one cycle after it first
+shows FAULTED, and ``CFG_ERR``, ``CFG_BUSY`` and ``RSV_ERR`` from the cycle in
+which the write that raised them takes effect. ``IRQ_STATUS`` follows
+``EVENT`` and ``EVENT_EN`` in the same cycle.
 
 Concurrent requests
 ~~~~~~~~~~~~~~~~~~~
@@ -466,6 +481,8 @@ CTX_CMD RESET while the context's QR job runs            the job finishes and is
 CTX_CMD RESET in the cycle a fault is raised             the reset wins, FAULT is cleared at completion
 Two contexts' credit messages                            ``i_lcr`` takes one per cycle
 A fault on a context already FAULTED                     cause bits accumulate, one event
+CTX_CMD written in the cycle before the state changes    judged against the state of the write's
+                                                         cycle (see `Contexts`_)
 EGR_RSV write while a commit is pending                  checked against the larger of the
                                                          minimums of the configuration in
                                                          force and the pending one

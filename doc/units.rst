@@ -708,6 +708,13 @@ jmd_csr
    input  logic [31:0]           i_stat [NUM_CTX][5],
    output logic [NUM_CTX-1:0]    o_stat_clr
 
+``o_cmd_enable``, ``o_cmd_drain`` and ``o_cmd_reset`` are one-cycle pulses in
+the cycle after the ``CTX_CMD`` write, and carry only the commands that apply
+to ``i_ctx_state`` in the cycle of the write. ``jmd_ctx`` checks them again
+against its own state. An ``EGR_RSV`` write is taken only when the reserves
+still fit the pool and the new reserve covers ``o_cfg_active`` and, while
+``o_cfg_pending_valid`` is set, ``o_cfg_pending``.
+
 Latency budget
 --------------
 

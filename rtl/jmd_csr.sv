@@ -462,6 +462,9 @@ module jmd_csr
     end
 
     // Commands
+    // A command is judged against the state in the cycle of its write, the
+    // one a read taken with the write returns. jmd_ctx sees it a cycle later
+    // and would otherwise judge it against a state the software never read.
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         cmd_enable_r[c] <= 1'b0;
@@ -469,10 +472,11 @@ module jmd_csr
         cmd_reset_r[c]  <= 1'b0;
         stat_clr_r[c]   <= 1'b0;
       end else begin
-        cmd_enable_r[c] <= wr_reg[R_CTX_CMD] && wr_data[CMD_ENABLE];
-        cmd_drain_r[c]  <= wr_reg[R_CTX_CMD] && wr_data[CMD_DRAIN];
-        cmd_reset_r[c]  <= wr_reg[R_CTX_CMD] && wr_data[CMD_RESET];
-        stat_clr_r[c]   <= wr_reg[R_STAT_CLR] && wr_data[0];
+        cmd_enable_r[c] <= wr_reg[R_CTX_CMD] && wr_data[CMD_ENABLE] && disabled;
+        cmd_drain_r[c] <= wr_reg[R_CTX_CMD] && wr_data[CMD_DRAIN] && i_ctx_state[c] == CTX_RUNNING;
+        cmd_reset_r[c] <= wr_reg[R_CTX_CMD] && wr_data[CMD_RESET] &&
+            i_ctx_state[c] != CTX_RESETTING;
+        stat_clr_r[c] <= wr_reg[R_STAT_CLR] && wr_data[0];
       end
     end
 

@@ -675,6 +675,63 @@ module tb_csr;
     write(ctx_addr(c, R_EGR_RSV), 32'd3 | (32'(EGR_SHARED / 2) << 16));
   endtask
 
+  // CTX_CMD with the bits of command (ENABLE, DRAIN, RESET), written while the
+  // context is in state_at_write and moved to state_after right after the
+  // write cycle; checks the pulses that reach jmd_ctx
+  function automatic logic [2:0] commands_that_apply(logic [2:0] command, ctx_state_e state);
+    logic [2:0] apply;
+    apply[0] = command[0] && state == CTX_DISABLED;
+    apply[1] = command[1] && state == CTX_RUNNING;
+    apply[2] = command[2] && state != CTX_RESETTING;
+    return apply;
+  endfunction
+
+  task automatic expect_commands(int c, logic [2:0] command, ctx_state_e state_at_write,
+                                 ctx_state_e state_after);
+    logic [2:0] want;
+    logic [2:0] seen;
+    int         pulses;
+    want   = commands_that_apply(command, state_at_write);
+    seen   = '0;
+    pulses = 0;
+    ctx_state[c] <= state_at_write;
+    while (!(s_awready && s_wready)) @(posedge clk);
+    s_awvalid <= 1'b1;
+    s_awaddr  <= ctx_addr(c, R_CTX_CMD);
+    s_wvalid  <= 1'b1;
+    s_wdata   <= 32'(command);
+    s_wstrb   <= 4'hF;
+    s_bready  <= 1'b1;
+    @(posedge clk);
+    s_awvalid <= 1'b0;
+    s_wvalid  <= 1'b0;
+    @(posedge clk);
+    ctx_state[c] <= state_after;
+    repeat (6) begin
+      if (cmd_enable != '0 || cmd_drain != '0 || cmd_reset != '0) begin
+        pulses++;
+        if (((cmd_enable | cmd_drain | cmd_reset) & ~(NUM_CTX'(1) << c)) != '0) begin
+          error("CTX_CMD pulses on the wrong context");
+        end
+        seen = {cmd_reset[c], cmd_drain[c], cmd_enable[c]};
+      end
+      @(posedge clk);
+    end
+    s_bready <= 1'b0;
+    checks++;
+    if (seen != want || pulses > 1) begin
+      error($sformatf(
+            "CTX_CMD %b written in %s, then %s: pulses %b for %0d cycles, expected %b",
+            command,
+            state_at_write.name(),
+            state_after.name(),
+            seen,
+            pulses,
+            want
+            ));
+    end
+  endtask
+
   // Events, interrupt, commands and statistics
   task automatic test_events();
     int c = int'(rng.below(NUM_CTX));
@@ -717,26 +774,22 @@ module tb_csr;
     end
     write(ctx_addr(c, R_EVENT_EN), 32'h0);
 
-    // Commands are one-cycle pulses
-    fork
-      write(ctx_addr(c, R_CTX_CMD), 32'h7);
-      begin
-        int seen = 0;
-        repeat (12) begin
-          @(posedge clk);
-          if (cmd_enable != '0 || cmd_drain != '0 || cmd_reset != '0) begin
-            seen++;
-            if (cmd_enable != (NUM_CTX'(1) << c) || cmd_drain != (NUM_CTX'(1) << c) ||
-                cmd_reset != (NUM_CTX'(1) << c)) begin
-              error("CTX_CMD pulses on the wrong context");
-            end
-          end
-        end
-        if (seen != 1) begin
-          error($sformatf("CTX_CMD pulsed for %0d cycles", seen));
-        end
-      end
-    join
+    // Commands are one-cycle pulses, and only those that apply in the
+    // state of the write cycle are passed on
+    for (int s = 0; s <= int'(CTX_FAULTED); s++) begin
+      ctx_state[c] <= ctx_state_e'(s);
+      @(posedge clk);
+      expect_commands(c, 3'b111, ctx_state_e'(s), ctx_state_e'(s));
+    end
+
+    // The state changes right after the write cycle: the write's state decides
+    expect_commands(c, 3'b001, CTX_RESETTING, CTX_DISABLED);
+    expect_commands(c, 3'b001, CTX_DISABLED, CTX_RESETTING);
+    expect_commands(c, 3'b010, CTX_RUNNING, CTX_FAULTED);
+    expect_commands(c, 3'b100, CTX_DRAINING, CTX_DISABLED);
+    expect_commands(c, 3'b100, CTX_RESETTING, CTX_DISABLED);
+    ctx_state[c] <= CTX_DISABLED;
+    @(posedge clk);
     fork
       write(ctx_addr(c, R_STAT_CLR), 32'h1);
       begin
