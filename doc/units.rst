@@ -607,10 +607,12 @@ A half-sent word stays at the head of its chain with the context's
 and sends only its high beat. The arbiter moves past the context after each
 pick, so other contexts are served between the two halves. A context that
 runs out of credit in the middle of a word costs one pick per beat instead of
-one per two beats. Each pick charges its beats to the credit count. The beats
-wait in a four-beat buffer that drives the stream, and a word is released, with
-its words counted back, when its last beat is accepted, which happens once per
-word. A page goes back to the pool with the release of its sixteenth word.
+one per two beats. Each pick charges its beats to the credit count in the
+cycle after the pick, and the next pick, two cycles later at the earliest,
+already sees the charge. The beats wait in a four-beat buffer that drives the
+stream. A word is released, and its space counted back, once, when its last
+beat is accepted. A page goes back to the pool with the release of its
+sixteenth word.
 
 Vectors whose epoch is stale are dropped. Their words stay reserved until the
 context's flush, which releases everything the context holds. At a flush the

@@ -105,14 +105,17 @@ module jmd_egress
   // Reservation
   logic                   reserve;
   logic [      CTX_W-1:0] rsv_ctx;
-  logic [     SLOT_W-1:0] rsv_left;
-  logic                   rsv_fits;
-  logic [            4:0] rsv_over;
-  logic [            1:0] rsv_new_pages;
-  logic [     SLOT_W-1:0] rsv_final_slot;
-  logic [    PAGES_W-1:0] rsv_pages_left;
-  logic [            1:0] take_rsv;
-  logic [            1:0] take_shared;
+  logic [    NUM_CTX-1:0] rsv_here;
+  logic [    NUM_CTX-1:0] rsv_fits;
+  logic [            1:0] rsv_new_pages   [  NUM_CTX];
+  logic [     SLOT_W-1:0] rsv_final_slot  [  NUM_CTX];
+  logic [            1:0] take_rsv        [  NUM_CTX];
+  logic [            1:0] take_shared     [  NUM_CTX];
+  logic                   grow;
+  logic [            1:0] grow_pages;
+  logic [            1:0] grow_shared;
+  logic                   free_shared;
+  logic [    PAGES_W-1:0] finish_shared;
 
   // Pick and head metadata
   logic [    NUM_CTX-1:0] pick_req;
@@ -178,20 +181,46 @@ module jmd_egress
       .o_stat_vec_ctx(o_stat_vec_ctx)
   );
 
-  // Reservation takes the open page's words first, then whole new pages
+  // Reservation takes the open page's words first, then whole new pages.
+  // Every context works out its own take from the request words, and only
+  // the one-hot select follows i_rsv_ctx, which arrives late in the cycle.
   assign rsv_ctx = i_rsv_ctx;
-  assign reserve = i_rsv && !i_ctx_flush[rsv_ctx] && !flush_wait_r[rsv_ctx];
-  assign rsv_left = PAGE_END - rsv_slot_r[rsv_ctx];
-  assign rsv_fits = SLOT_W'(i_rsv_words) <= rsv_left;
-  assign rsv_over = i_rsv_words - 5'(rsv_left);
-  assign rsv_new_pages = (rsv_over > 5'(EGR_PAGE_WORDS)) ? 2'd2 : 2'd1;
-  assign rsv_final_slot = (rsv_over > 5'(EGR_PAGE_WORDS)) ?
-      SLOT_W'(rsv_over - 5'(EGR_PAGE_WORDS)) : SLOT_W'(rsv_over);
-  assign rsv_pages_left = (PAGES_W + 1)'(i_egr_rsv[rsv_ctx]) > (PAGES_W + 1)'(held_rsv_r[rsv_ctx]) ?
-      PAGES_W'(i_egr_rsv[rsv_ctx]) - held_rsv_r[rsv_ctx] : '0;
-  assign take_rsv = (rsv_pages_left >= PAGES_W'(rsv_new_pages)) ? rsv_new_pages :
-      2'(rsv_pages_left);
-  assign take_shared = rsv_new_pages - take_rsv;
+
+  always_comb begin
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      logic [SLOT_W-1:0] left;
+      logic [       4:0] over;
+      logic              two;
+      logic              rsv_one;
+      logic              rsv_two;
+      left = PAGE_END - rsv_slot_r[ctx];
+      over = i_rsv_words - 5'(left);
+      two = over > 5'(EGR_PAGE_WORDS);
+      rsv_one = (PAGES_W + 1)'(i_egr_rsv[ctx]) > (PAGES_W + 1)'(held_rsv_r[ctx]);
+      rsv_two = (PAGES_W + 1)'(i_egr_rsv[ctx]) > (PAGES_W + 1)'(held_rsv_r[ctx]) + 1'b1;
+      rsv_here[ctx] = i_rsv && i_rsv_ctx == CTX_W'(ctx) && !i_ctx_flush[ctx] && !flush_wait_r[ctx];
+      rsv_fits[ctx] = SLOT_W'(i_rsv_words) <= left;
+      rsv_new_pages[ctx] = two ? 2'd2 : 2'd1;
+      rsv_final_slot[ctx] = two ? SLOT_W'(over - 5'(EGR_PAGE_WORDS)) : SLOT_W'(over);
+      take_rsv[ctx] = (two && rsv_two) ? 2'd2 : 2'(rsv_one);
+      take_shared[ctx] = rsv_new_pages[ctx] - take_rsv[ctx];
+    end
+  end
+
+  always_comb begin
+    reserve = 1'b0;
+    grow = 1'b0;
+    grow_pages = '0;
+    grow_shared = '0;
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      reserve = reserve | rsv_here[ctx];
+      if (rsv_here[ctx] && !rsv_fits[ctx]) begin
+        grow = 1'b1;
+        grow_pages = grow_pages | rsv_new_pages[ctx];
+        grow_shared = grow_shared | take_shared[ctx];
+      end
+    end
+  end
 
   // Pages are taken from the pool over the next one or two cycles. The
   // accounting above already counts them, and no word goes there before
@@ -201,15 +230,15 @@ module jmd_egress
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       alloc_left_r <= '0;
-    end else if (reserve && !rsv_fits) begin
-      alloc_left_r <= rsv_new_pages;
+    end else if (grow) begin
+      alloc_left_r <= grow_pages;
     end else if (alloc) begin
       alloc_left_r <= alloc_left_r - 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (reserve && !rsv_fits) begin
+    if (grow) begin
       alloc_ctx_r <= rsv_ctx;
     end
   end
@@ -396,8 +425,9 @@ module jmd_egress
       rd_slot_nxt[ctx] = rd_slot_r[ctx];
 
       // Reservation
-      if (reserve && rsv_ctx == CTX_W'(ctx)) begin
-        rsv_slot_nxt[ctx] = rsv_fits ? rsv_slot_r[ctx] + SLOT_W'(i_rsv_words) : rsv_final_slot;
+      if (rsv_here[ctx]) begin
+        rsv_slot_nxt[ctx] = rsv_fits[ctx] ? rsv_slot_r[ctx] + SLOT_W'(i_rsv_words) :
+            rsv_final_slot[ctx];
       end
 
       // Writer
@@ -491,40 +521,40 @@ module jmd_egress
         ready_r[ctx]       <= '0;
       end
     end else begin
-      logic [PAGES_W-1:0] shared_nxt;
-      shared_nxt = shared_used_r;
       for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-        logic rsv_here;
-        logic new_pages_here;
+        logic grow_here;
         logic free_here;
-        logic free_shared;
-        rsv_here = reserve && rsv_ctx == CTX_W'(ctx);
-        new_pages_here = rsv_here && !rsv_fits;
+        logic free_shared_here;
+        grow_here = rsv_here[ctx] && !rsv_fits[ctx];
         free_here = page_free && release_ctx == CTX_W'(ctx);
-        free_shared = free_here && held_shared_r[ctx] != '0;
+        free_shared_here = free_here && held_shared_r[ctx] != '0;
 
         if (finish && finish_ctx == CTX_W'(ctx)) begin
-          shared_nxt = shared_nxt - held_shared_r[ctx];
           held_rsv_r[ctx]    <= '0;
           held_shared_r[ctx] <= '0;
           words_rsv_r[ctx]   <= '0;
           ready_r[ctx]       <= '0;
         end else begin
-          shared_nxt = shared_nxt + (new_pages_here ? PAGES_W'(take_shared) : '0) -
-              PAGES_W'(free_shared);
-          held_rsv_r[ctx] <= held_rsv_r[ctx] + (new_pages_here ? PAGES_W'(take_rsv) : '0) -
-              PAGES_W'(free_here && !free_shared);
+          held_rsv_r[ctx] <= held_rsv_r[ctx] + (grow_here ? PAGES_W'(take_rsv[ctx]) : '0) -
+              PAGES_W'(free_here && !free_shared_here);
           held_shared_r[ctx] <= held_shared_r[ctx] +
-              (new_pages_here ? PAGES_W'(take_shared) : '0) - PAGES_W'(free_shared);
-          words_rsv_r[ctx] <= words_rsv_r[ctx] + (rsv_here ? WORDS_W'(i_rsv_words) : '0) -
+              (grow_here ? PAGES_W'(take_shared[ctx]) : '0) - PAGES_W'(free_shared_here);
+          words_rsv_r[ctx] <= words_rsv_r[ctx] + (rsv_here[ctx] ? WORDS_W'(i_rsv_words) : '0) -
               WORDS_W'(release_word && release_ctx == CTX_W'(ctx));
           ready_r[ctx] <= ready_r[ctx] + WORDS_W'(write && wr_ctx == CTX_W'(ctx)) -
               WORDS_W'(pick_done[ctx]);
         end
       end
-      shared_used_r <= shared_nxt;
+      shared_used_r <= shared_used_r - finish_shared - PAGES_W'(free_shared) +
+          PAGES_W'(grow_shared);
     end
   end
+
+  // A flushed context neither frees nor reserves in the cycle it finishes,
+  // since it has no beat in flight and takes no reservation.
+  assign free_shared = page_free && held_shared_r[release_ctx] != '0 &&
+      !(finish && finish_ctx == release_ctx);
+  assign finish_shared = finish ? held_shared_r[finish_ctx] : '0;
 
   // Shared pages are what the reserves leave of the pool
   always_comb begin
@@ -671,17 +701,21 @@ module jmd_egress
     end
   end
 
-  // Words whose every beat was picked and that are not released yet
-  logic [3:0] unreleased_r[NUM_CTX];
+  // Words whose every beat was picked and that are not released yet, counted
+  // a cycle after the pick like the beats in flight
+  logic [        3:0] unreleased_r[NUM_CTX];
+  logic [NUM_CTX-1:0] pick_done_q;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      pick_done_q <= '0;
       for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
         unreleased_r[ctx] <= '0;
       end
     end else begin
+      pick_done_q <= pick_done;
       for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-        unreleased_r[ctx] <= unreleased_r[ctx] + 4'(pick_done[ctx]) -
+        unreleased_r[ctx] <= unreleased_r[ctx] + 4'(pick_done_q[ctx]) -
             4'(release_word && release_ctx == CTX_W'(ctx));
       end
     end

@@ -179,7 +179,10 @@ module jmd_egress_out
   assign o_release_page = buffer_r[head_r].page;
   assign o_release_slot = buffer_r[head_r].slot;
 
-  // Credits and beats in flight per context
+  // Credits and beats in flight per context. A pick is charged in the cycle
+  // after it, from the registered pick, to keep the arbiter out of the credit
+  // adders. Picks are at least two cycles apart, so the next pick already
+  // sees the charge.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
@@ -192,8 +195,8 @@ module jmd_egress_out
         logic [1:0] beats;
         logic       grant_here;
         logic       accept_here;
-        pick_here = i_pick && i_pick_ctx == CTX_W'(ctx);
-        beats = 2'(i_pick_low) + 2'(i_pick_high);
+        pick_here = picked_r && picked_ctx_r == CTX_W'(ctx);
+        beats = 2'(picked_low_r) + 2'(picked_high_r);
         grant_here = i_lcr_valid && i_lcr_ctx == CTX_W'(ctx);
         accept_here = accept && buffer_r[head_r].ctx == CTX_W'(ctx);
         credit_r[ctx] <= credit_r[ctx] +
