@@ -594,17 +594,39 @@ whole and in issue order, so one packing register serves every context: a
 group starts on a fresh word, and its last word is written when its last
 vector arrives, with its upper half unused when the group ends in the lower
 beat. Each word keeps its beat count, ``TLAST`` and the byte count of a partial
-last beat. On odd cycles a round-robin pick reads the next word of a context
-that has a written word and a credit for each of its beats. The beats wait in
-a four-beat buffer that drives the stream, and a word is released when its
-last beat is accepted. A page goes back to the pool with the release of its
+last beat. On odd cycles a round-robin pick reads the head word of a context
+that has a written word and at least one credit, and sends as many of the
+word's beats as its credits cover:
+
+============================================ ==================== =============
+head word                                    beats sent           word
+============================================ ==================== =============
+half word (one beat)                         low                  done
+full word, two credits or more               low and high         done
+full word, one credit                        low                  half-sent
+half-sent word                               high                 done
+============================================ ==================== =============
+
+A half-sent word stays at the head of its chain with the context's
+``second_r`` flag set, and the pick that finds the flag reads the word again
+and sends only its high beat. The arbiter moves past the context after each
+pick, so other contexts are served between the two halves. A context that
+runs out of credit in the middle of a word costs one pick per beat instead of
+one per two beats. Each pick charges its beats to the credit count in the
+cycle after the pick, and the next pick, two cycles later at the earliest,
+already sees the charge. The beats wait in a four-beat buffer that drives the
+stream. A word is released, and its space counted back, once, when its last
+beat is accepted. A page goes back to the pool with the release of its
 sixteenth word.
 
 Vectors whose epoch is stale are dropped. Their words stay reserved until the
 context's flush, which releases everything the context holds. At a flush the
 context is no longer picked, the beats already picked leave, then its pages
-are freed and ``o_lab_valid`` is sent once. ``o_ctx_busy[c]`` stays high until
-that abort has been sent. The credit count is kept.
+are freed, ``second_r`` is cleared and ``o_lab_valid`` is sent once. The high
+beat of a word that was half-sent at the flush is dropped with the rest and
+never charged to the credits. ``o_ctx_busy[c]`` stays high until that abort
+has been sent. The credit count is kept. A drain raises the flush only after
+the last word has been released, so a half-sent word always finishes first.
 
 jmd_ctx
 -------
@@ -692,6 +714,13 @@ jmd_csr
    input  logic [NUM_CTX-1:0]    i_evt_drain_done,
    input  logic [31:0]           i_stat [NUM_CTX][5],
    output logic [NUM_CTX-1:0]    o_stat_clr
+
+``o_cmd_enable``, ``o_cmd_drain`` and ``o_cmd_reset`` are one-cycle pulses in
+the cycle after the ``CTX_CMD`` write, and carry only the commands that apply
+to ``i_ctx_state`` in the cycle of the write. ``jmd_ctx`` checks them again
+against its own state. An ``EGR_RSV`` write is taken only when the reserves
+still fit the pool and the new reserve covers ``o_cfg_active`` and, while
+``o_cfg_pending_valid`` is set, ``o_cfg_pending``.
 
 Latency budget
 --------------

@@ -47,6 +47,8 @@ module tb_csr;
   localparam logic [31:0] EVT_RESET_DONE = 32'h02;
   localparam logic [31:0] EVT_CFG_ERR = 32'h08;
   localparam logic [31:0] EVT_CFG_BUSY = 32'h10;
+  localparam logic [31:0] EVT_RSV_ERR = 32'h20;
+  localparam logic [31:0] EVT_ALL = 32'h3F;
 
   logic                        clk;
   logic                        rst_n;
@@ -418,6 +420,7 @@ module tb_csr;
     check_reg("RING_SIZE running", ctx_addr(c, R_RING_SIZE), 32'd12);
     check_reg("SMP_CEIL running", ctx_addr(c, R_SMP_CEIL), 32'h77);
     check_reg("EGR_RSV running", ctx_addr(c, R_EGR_RSV), 32'd3 | (32'(EGR_SHARED / 2) << 16));
+    check_reg("no event for a write while running", ctx_addr(c, R_EVENT), 32'h0);
     check_reg("RING_PROD running", ctx_addr(c, R_RING_PROD), 32'h1234);
     expect_eq("o_ring_prod", 32'(ring_prod[c]), 32'h1234);
 
@@ -535,7 +538,7 @@ module tb_csr;
     write(ctx_addr(c, R_CFG_COMMIT), 32'h1);
     check_reg("2 pages refuse a 64QAM group over 16 words", ctx_addr(c, R_EVENT),
               (NT_MAX * 3 > 16) ? EVT_CFG_ERR : 32'h0);
-    write(ctx_addr(c, R_EVENT), 32'h1F);
+    write(ctx_addr(c, R_EVENT), EVT_ALL);
     write(ctx_addr(c, R_EGR_RSV), 32'd3 | (32'(EGR_SHARED / 2) << 16));
   endtask
 
@@ -582,10 +585,13 @@ module tb_csr;
     check_reg("reserve up to the pool", ctx_addr(c0, R_EGR_RSV), 32'(room - 3) | 32'h0005_0000);
     check_reg("POOLS egress at zero", A_POOLS, 32'(SMP_SHARED));
     write(ctx_addr(c1, R_EGR_RSV), 32'd4);
-    check_reg("reserve past the pool ignored", ctx_addr(c1, R_EGR_RSV),
+    check_reg("reserve past the pool refused", ctx_addr(c1, R_EGR_RSV),
               32'd3 | (32'(EGR_SHARED / 2) << 16));
+    check_reg("RSV_ERR for a reserve past the pool", ctx_addr(c1, R_EVENT), EVT_RSV_ERR);
+    write(ctx_addr(c1, R_EVENT), EVT_RSV_ERR);
     write(ctx_addr(c1, R_EGR_RSV), 32'd2);
     check_reg("smaller reserve taken", ctx_addr(c1, R_EGR_RSV), 32'd2);
+    check_reg("no event for a reserve taken", ctx_addr(c1, R_EVENT), 32'h0);
     check_reg("POOLS egress", A_POOLS, 32'(SMP_SHARED) | (32'd1 << 16));
     expect_eq("o_egr_rsv", 32'(egr_rsv[c0]), 32'(room - 3));
     expect_eq("o_egr_ceil", 32'(egr_ceil[c0]), 32'h5);
@@ -594,12 +600,144 @@ module tb_csr;
     check_reg("POOLS restored", A_POOLS, 32'(SMP_SHARED) | (32'(EGR_SHARED) << 16));
   endtask
 
+  // Reserve below the minimum of the configuration in force or pending
+  function automatic int reserve_pages(int nt, int mod);
+    return (nt * (mod + 1) + 15) / 16 + 1;
+  endfunction
+
+  function automatic logic [31:0] event_en_of(int c);
+    return 32'(u_dut.event_en_r[c]);
+  endfunction
+
+  task automatic expect_reserve_refused(string what, int c, logic [31:0] data, logic [31:0] held);
+    logic [31:0] pools;
+    read(A_POOLS, pools);
+    write(ctx_addr(c, R_EGR_RSV), data);
+    check_reg({what, ": EGR_RSV kept"}, ctx_addr(c, R_EGR_RSV), held);
+    check_reg({what, ": RSV_ERR"}, ctx_addr(c, R_EVENT), EVT_RSV_ERR);
+    check_reg({what, ": POOLS kept"}, A_POOLS, pools);
+    expect_eq({what, ": o_egr_rsv kept"}, 32'(egr_rsv[c]), 32'(held[7:0]));
+    expect_eq({what, ": o_egr_ceil kept"}, 32'(egr_ceil[c]), 32'(held[23:16]));
+    if (irq != ((event_en_of(c) & EVT_RSV_ERR) != 0)) begin
+      error({what, ": o_irq does not follow RSV_ERR and its enable"});
+    end
+    write(ctx_addr(c, R_EVENT), EVT_RSV_ERR);
+  endtask
+
+  task automatic test_reserve_min();
+    int          c = int'(rng.below(NUM_CTX));
+    int          heavy_min = reserve_pages(NT_MAX, 2);
+    logic [31:0] light = cfg_value(4, 2, 0, 0, 16);
+    logic [31:0] heavy = cfg_value(NR_MAX, NT_MAX, 2, 0, 16);
+    logic [31:0] held;
+
+    // In force: the heavy mode needs heavy_min pages
+    write(ctx_addr(c, R_EGR_RSV), 32'(heavy_min) | 32'h0009_0000);
+    write(ctx_addr(c, R_CFG), heavy);
+    write(ctx_addr(c, R_CFG_COMMIT), 32'h1);
+    check_reg("heavy mode in force", ctx_addr(c, R_CFG_ACTIVE), heavy);
+    held = 32'(heavy_min) | 32'h0009_0000;
+    write(ctx_addr(c, R_EVENT_EN), EVT_RSV_ERR);
+    expect_reserve_refused("one page short of the mode in force", c,
+                           32'(heavy_min - 1) | 32'h0004_0000, held);
+    if (irq) begin
+      error("interrupt still high after RSV_ERR was cleared");
+    end
+    write(ctx_addr(c, R_EVENT_EN), 32'h0);
+    expect_reserve_refused("reserve of 0", c, 32'h0000_0000, held);
+    write(ctx_addr(c, R_EGR_RSV), 32'(heavy_min) | 32'h0004_0000);
+    check_reg("reserve at the minimum taken", ctx_addr(c, R_EGR_RSV),
+              32'(heavy_min) | 32'h0004_0000);
+    check_reg("no event at the minimum", ctx_addr(c, R_EVENT), 32'h0);
+
+    // Pending: light in force, heavy pending for descriptor 1
+    write(ctx_addr(c, R_CFG), light);
+    write(ctx_addr(c, R_CFG_COMMIT), 32'h1);
+    check_reg("light mode in force", ctx_addr(c, R_CFG_ACTIVE), light);
+    write(ctx_addr(c, R_RING_PROD), 32'd1);
+    write(ctx_addr(c, R_CFG), heavy);
+    write(ctx_addr(c, R_CFG_COMMIT), 32'h1);
+    check_reg("heavy mode pending", ctx_addr(c, R_CFG_STATUS), 32'h0001_0001);
+    held = 32'(heavy_min) | 32'h0004_0000;
+    expect_reserve_refused("one page short of the pending mode", c, 32'(heavy_min - 1), held);
+
+    // Once the pending mode is dropped the light minimum applies
+    ctx_flush[c] <= 1'b1;
+    @(posedge clk);
+    ctx_flush[c] <= 1'b0;
+    check_reg("pending dropped", ctx_addr(c, R_CFG_STATUS), 32'h0);
+    write(ctx_addr(c, R_EGR_RSV), 32'(reserve_pages(2, 0)) | 32'h0004_0000);
+    check_reg("light minimum taken", ctx_addr(c, R_EGR_RSV), 32'(reserve_pages(2, 0
+              )) | 32'h0004_0000);
+    check_reg("no event at the light minimum", ctx_addr(c, R_EVENT), 32'h0);
+    expect_reserve_refused("one page short of the light mode", c, 32'(reserve_pages(2, 0) - 1),
+                           32'(reserve_pages(2, 0)) | 32'h0004_0000);
+    write(ctx_addr(c, R_EGR_RSV), 32'd3 | (32'(EGR_SHARED / 2) << 16));
+  endtask
+
+  // CTX_CMD with the bits of command (ENABLE, DRAIN, RESET), written while the
+  // context is in state_at_write and moved to state_after right after the
+  // write cycle; checks the pulses that reach jmd_ctx
+  function automatic logic [2:0] commands_that_apply(logic [2:0] command, ctx_state_e state);
+    logic [2:0] apply;
+    apply[0] = command[0] && state == CTX_DISABLED;
+    apply[1] = command[1] && state == CTX_RUNNING;
+    apply[2] = command[2] && state != CTX_RESETTING;
+    return apply;
+  endfunction
+
+  task automatic expect_commands(int c, logic [2:0] command, ctx_state_e state_at_write,
+                                 ctx_state_e state_after);
+    logic [2:0] want;
+    logic [2:0] seen;
+    int         pulses;
+    want   = commands_that_apply(command, state_at_write);
+    seen   = '0;
+    pulses = 0;
+    ctx_state[c] <= state_at_write;
+    while (!(s_awready && s_wready)) @(posedge clk);
+    s_awvalid <= 1'b1;
+    s_awaddr  <= ctx_addr(c, R_CTX_CMD);
+    s_wvalid  <= 1'b1;
+    s_wdata   <= 32'(command);
+    s_wstrb   <= 4'hF;
+    s_bready  <= 1'b1;
+    @(posedge clk);
+    s_awvalid <= 1'b0;
+    s_wvalid  <= 1'b0;
+    @(posedge clk);
+    ctx_state[c] <= state_after;
+    repeat (6) begin
+      if (cmd_enable != '0 || cmd_drain != '0 || cmd_reset != '0) begin
+        pulses++;
+        if (((cmd_enable | cmd_drain | cmd_reset) & ~(NUM_CTX'(1) << c)) != '0) begin
+          error("CTX_CMD pulses on the wrong context");
+        end
+        seen = {cmd_reset[c], cmd_drain[c], cmd_enable[c]};
+      end
+      @(posedge clk);
+    end
+    s_bready <= 1'b0;
+    checks++;
+    if (seen != want || pulses > 1) begin
+      error($sformatf(
+            "CTX_CMD %b written in %s, then %s: pulses %b for %0d cycles, expected %b",
+            command,
+            state_at_write.name(),
+            state_after.name(),
+            seen,
+            pulses,
+            want
+            ));
+    end
+  endtask
+
   // Events, interrupt, commands and statistics
   task automatic test_events();
     int c = int'(rng.below(NUM_CTX));
 
     write(ctx_addr(c, R_EVENT_EN), 32'hFFFF_FFFF);
-    check_reg("EVENT_EN", ctx_addr(c, R_EVENT_EN), 32'h1F);
+    check_reg("EVENT_EN", ctx_addr(c, R_EVENT_EN), EVT_ALL);
     if (irq) begin
       error("interrupt without an event");
     end
@@ -636,26 +774,22 @@ module tb_csr;
     end
     write(ctx_addr(c, R_EVENT_EN), 32'h0);
 
-    // Commands are one-cycle pulses
-    fork
-      write(ctx_addr(c, R_CTX_CMD), 32'h7);
-      begin
-        int seen = 0;
-        repeat (12) begin
-          @(posedge clk);
-          if (cmd_enable != '0 || cmd_drain != '0 || cmd_reset != '0) begin
-            seen++;
-            if (cmd_enable != (NUM_CTX'(1) << c) || cmd_drain != (NUM_CTX'(1) << c) ||
-                cmd_reset != (NUM_CTX'(1) << c)) begin
-              error("CTX_CMD pulses on the wrong context");
-            end
-          end
-        end
-        if (seen != 1) begin
-          error($sformatf("CTX_CMD pulsed for %0d cycles", seen));
-        end
-      end
-    join
+    // Commands are one-cycle pulses, and only those that apply in the
+    // state of the write cycle are passed on
+    for (int s = 0; s <= int'(CTX_FAULTED); s++) begin
+      ctx_state[c] <= ctx_state_e'(s);
+      @(posedge clk);
+      expect_commands(c, 3'b111, ctx_state_e'(s), ctx_state_e'(s));
+    end
+
+    // The state changes right after the write cycle: the write's state decides
+    expect_commands(c, 3'b001, CTX_RESETTING, CTX_DISABLED);
+    expect_commands(c, 3'b001, CTX_DISABLED, CTX_RESETTING);
+    expect_commands(c, 3'b010, CTX_RUNNING, CTX_FAULTED);
+    expect_commands(c, 3'b100, CTX_DRAINING, CTX_DISABLED);
+    expect_commands(c, 3'b100, CTX_RESETTING, CTX_DISABLED);
+    ctx_state[c] <= CTX_DISABLED;
+    @(posedge clk);
     fork
       write(ctx_addr(c, R_STAT_CLR), 32'h1);
       begin
@@ -783,6 +917,7 @@ module tb_csr;
     test_commit();
     test_commit_races();
     test_reserve_pool();
+    test_reserve_min();
     test_events();
     test_same_cycle();
 
