@@ -398,12 +398,39 @@ jmd_rot
 
 ``o_z[2k]`` is ``Re z_k`` and ``o_z[2k+1]`` is ``Im z_k``. The root frame
 has survivor 0 valid with metric 0 and symbols 0, every other survivor
-invalid. Latency from ``i_valid`` to ``o_valid`` is at most 8 cycles.
+invalid. The latency from ``i_valid`` to ``o_valid`` is exactly 11 cycles
+in the full build and 10 in the reduced build (``make test-rot`` checks it
+on every frame of the full build).
 
 ``jmd_rot`` reads ``Q^H`` half 0 in the cycle of ``i_valid`` and half 1 in
 the next cycle, and sets ``o_qh_rd_last`` on the half 1 read of a vector
 with ``blk_last``. ``i_tag`` and ``i_data`` are sampled with ``i_valid``
-only. The latency is exactly 8 cycles.
+only.
+
+The 32 complex multipliers work for four cycles on each vector. The store
+output is registered together with the matching samples before it reaches a
+multiplier, and every sum after the multipliers is a two-operand add in its
+own register stage. We add the rounding constant as an increment by bit 13
+of the row total in the saturation stage, which needs no adder level of its
+own. In cycles after ``i_valid``:
+
+===== ============================================================
+cycle step
+===== ============================================================
+1     half 0 read data, operands for rows 0 to 3 on feeds 0 to 7
+2     half 1 read data, operands for rows 4 to 7 on feeds 0 to 7
+3     operands for every row on feeds 8 to 11
+4     operands for every row on feeds 12 to 15
+4-7   products of the operands of cycles 1 to 4
+4-7   adder tree of feeds 0 to 7, for rows 0 to 3 first
+6-8   adder tree of each quarter of the feeds
+8     feeds 0 to 7 plus feeds 8 to 11
+9     plus feeds 12 to 15
+10    rounding and saturation
+11    ``o_valid``
+===== ============================================================
+
+The reduced build has one adder level less in each tree.
 
 jmd_lvl and jmd_bmrg
 --------------------
@@ -695,7 +722,7 @@ Latency budget
 step                             cycles
 ================================ ======
 issue to sample word (ingress)   4
-rotation                         8
+rotation                         11
 level stage, each of NUM_LEVELS  18
 soft output                      8
 egress write to first beat       6

@@ -5,7 +5,7 @@ module tb_rot;
   timeunit 1ns; timeprecision 10ps;
 
   localparam int FRAMES = 20000;
-  localparam int LATENCY = 8;
+  localparam int LATENCY = (NR_MAX == 16) ? 11 : 10;
   localparam int HALF_ROWS = NT_MAX / 2;
   localparam int Z_MAX = (1 << (Z_W - 1)) - 1;
 
@@ -61,6 +61,7 @@ module tb_rot;
   int                                   errors;
   int                                   checked;
   int                                   saturated;
+  int                                   edges;
   int                                   frames_sent;
   int                                   out_beat;
 
@@ -114,13 +115,43 @@ module tb_rot;
     endcase
   endfunction
 
+  // Steers Re z_0 to within two of a saturation limit, with the fraction
+  // just below, at or above one half. Q^H row 0 is -2 on the first NR_MAX-2
+  // feeds, 1 on the next and 2^-14 on the last, and y is real.
+  task automatic limit_row(inout logic [QH_HALF_W-1:0] half, inout logic [NR_MAX-1:0][31:0] y);
+    int target;
+    int pairs;
+    int share;
+    int fractions[4] = '{-8193, -8192, 8191, 8192};
+
+    target = (($urandom_range(1) == 0) ? Z_MAX : -Z_MAX) + pick(-2, 2);
+    pairs  = -(target - (target & 1)) / 2;
+    share  = pairs / (NR_MAX - 2);
+    for (int i = 0; i < NR_MAX; i++) begin
+      logic [15:0] q;
+      logic [15:0] re;
+      if (i < NR_MAX - 2) begin
+        q  = -16'sd32768;
+        re = 16'(share + ((i == 0) ? pairs - share * (NR_MAX - 2) : 0));
+      end else if (i == NR_MAX - 2) begin
+        q  = 16'sd16384;
+        re = 16'(target & 1);
+      end else begin
+        q  = 16'sd1;
+        re = 16'(fractions[pick(0, 3)]);
+      end
+      half[32*i+:32] = {16'd0, q};
+      y[i] = {16'd0, re};
+    end
+  endtask
+
   task automatic make_frame(output vec_tag_t tag, output expect_t exp);
     int style;
     logic [CTX_W-1:0] ctx;
     logic bank;
     logic [NR_MAX-1:0][31:0] y;
 
-    style = pick(0, 3);
+    style = pick(0, (NR_MAX == 16) ? 4 : 3);
     tag   = vec_tag_t'(noise());
     ctx   = tag.ctx;
     bank  = tag.bank;
@@ -131,16 +162,30 @@ module tb_rot;
         for (int i = 0; i < NR_MAX; i++) begin
           logic [15:0] re;
           logic [15:0] im;
-          re = component(style);
-          im = component(style);
+          re = component(style % 4);
+          im = component(style % 4);
           qh_mem[ctx][bank][h][32*(r*NR_MAX+i)+:32] = {im, re};
-          rot_ref_qh(h * HALF_ROWS + r, i, int'($signed(re)), int'($signed(im)));
         end
       end
     end
     for (int i = 0; i < NR_MAX; i++) begin
       y[i] = {component(style), component(style)};
+    end
+    if (style == 4) begin
+      limit_row(qh_mem[ctx][bank][0], y);
+      edges++;
+    end
+    for (int i = 0; i < NR_MAX; i++) begin
       rot_ref_y(i, int'($signed(y[i][15:0])), int'($signed(y[i][31:16])));
+    end
+    for (int h = 0; h < 2; h++) begin
+      for (int r = 0; r < HALF_ROWS; r++) begin
+        for (int i = 0; i < NR_MAX; i++) begin
+          logic [31:0] entry;
+          entry = qh_mem[ctx][bank][h][32*(r*NR_MAX+i)+:32];
+          rot_ref_qh(h * HALF_ROWS + r, i, int'($signed(entry[15:0])), int'($signed(entry[31:16])));
+        end
+      end
     end
     data_in <= y;
     rot_ref_run();
@@ -167,6 +212,7 @@ module tb_rot;
     errors = 0;
     checked = 0;
     saturated = 0;
+    edges = 0;
     frames_sent = 0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -193,9 +239,9 @@ module tb_rot;
     if (pending.size() != 0) begin
       fail($sformatf("%0d frames never came out", pending.size()));
     end
-    $display("rot: %0d frames, %0d checked, %0d saturated z, %0d errors", frames_sent, checked,
-             saturated, errors);
-    if (errors == 0 && checked == FRAMES && saturated > 0) begin
+    $display("rot: %0d frames, %0d checked, %0d saturated z, %0d near a limit, %0d errors",
+             frames_sent, checked, saturated, edges, errors);
+    if (errors == 0 && checked == FRAMES && saturated > 0 && (NR_MAX != 16 || edges > 0)) begin
       $display("PASS");
       $finish;
     end else begin
