@@ -461,7 +461,9 @@ and 15 in the reduced build, the same for every stage and mode
 of the search step in ``interface.rst`` with the list size of ``i_tag.k``,
 and entries at rank ``K`` or more are invalid. An invalid survivor's metric
 and symbols are undefined, and a valid survivor's symbols below row ``r`` are
-zero. ``o_tag`` and ``o_z`` are ``i_tag`` and ``i_z`` unchanged.
+zero. ``o_tag`` is ``i_tag`` unchanged. ``o_z`` carries the rows of ``i_z``
+below ``r`` and is zero from row ``r`` up, because no later stage reads
+those rows.
 
 The stage reads its row in the cycle of ``i_valid``, with ``o_row_rd_last``
 equal to ``i_tag.blk_last``, and uses the data in the next cycle. A
@@ -513,9 +515,13 @@ gather              1 cycle              1 cycle
 total               16 cycles            15 cycles
 =================== ==================== ====================
 
-The parents' symbol paths and the frame's tag and ``z`` wait in a ring of
-five frame slots. Each output beat gathers its survivors' paths by parent
-rank and adds the new symbol at row ``r``.
+The parents' symbol paths and the frame's tag wait in a ring of five frame
+slots. Each output beat gathers its survivors' paths by parent rank and
+adds the new symbol at row ``r``. The rows of ``z`` below ``r`` pass along a
+chain of four registers instead (one in ``jmd_lvl``, three in
+``jmd_bmrg``), each loaded in the last cycle its predecessor holds the
+frame. That takes fewer copies than the ring and needs no read
+multiplexer.
 
 The pair's internal ports, from ``jmd_lvl`` to ``jmd_bmrg``:
 
@@ -524,7 +530,7 @@ port           width                                    meaning
 ============== ======================================== ==============================================
 o_head_valid   1                                        frame head, one cycle after ``i_valid``
 o_head_tag     ``vec_tag_t``                            the frame's tag
-o_head_z       ``NUM_LEVELS x Z_W``                     the frame's ``z``
+o_head_z       ``max(r, 1) x Z_W``                      ``z`` below row ``r``, held four cycles
 o_path         ``K_PER_CYCLE x max(STAGE, 1) x SYM_W``  each beat's parent symbols on rows ``r+1`` up
 o_valid        1                                        first beat of children, five cycles after ``i_valid``
 o_child_valid  ``K_PER_CYCLE x CHILDREN``               child valid flags

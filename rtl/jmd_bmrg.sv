@@ -9,6 +9,7 @@ module jmd_bmrg
 #(
     parameter  int STAGE       = 0,
     localparam int PATH_LEVELS = (STAGE > 0) ? STAGE : 1,
+    localparam int Z_ROWS      = (STAGE < NUM_LEVELS - 1) ? NUM_LEVELS - 1 - STAGE : 1,
     localparam int CHILDREN    = (K_MAX < 1 << (BITS_MAX / 2)) ? K_MAX : 1 << (BITS_MAX / 2)
 ) (
     input  logic                                                      i_clk,
@@ -16,7 +17,7 @@ module jmd_bmrg
     // frame head and parent paths, HEAD_LEAD cycles ahead of the children
     input  logic                                                      i_head_valid,
     input  vec_tag_t                                                  i_head_tag,
-    input  logic     [ NUM_LEVELS-1:0][        Z_W-1:0]               i_head_z,
+    input  logic     [     Z_ROWS-1:0][        Z_W-1:0]               i_head_z,
     input  logic     [K_PER_CYCLE-1:0][PATH_LEVELS-1:0][   SYM_W-1:0] i_path,
     // children, each parent's valid ones first with non-decreasing metrics
     input  logic                                                      i_valid,
@@ -75,8 +76,19 @@ module jmd_bmrg
   localparam int SLOTS = (HEAD_LEAD + FINAL_AT + FRAME - 1) / FRAME + 1;
   localparam int SLOT_W = $clog2(SLOTS);
 
+  // z leaves with o_valid, Z_OUT cycles after the head. jmd_lvl holds it
+  // from the head to head + 3, and z_hold_r[j] from 4(j + 1) to 4(j + 1) + 3,
+  // because each register takes it in the last cycle its predecessor holds
+  // it. A ring slot would hold it longer than needed and add a read mux.
+  localparam int Z_OUT = HEAD_LEAD + FINAL_AT + 1;
+  localparam int Z_HOLDS = Z_OUT / FRAME;
+
   if (list_len(TREE_LEVELS) != K_MAX || K_PER_CYCLE < 2) begin : g_bad_size
     $error("jmd_bmrg needs at least two lanes whose children fill K_MAX");
+  end
+
+  if (HEAD_LEAD != FRAME || Z_HOLDS < 2) begin : g_bad_lead
+    $error("jmd_bmrg expects the head one frame ahead of the children");
   end
 
   logic     [     DELAYS-1:0]                                              delay;
@@ -90,7 +102,8 @@ module jmd_bmrg
   logic     [     SLOT_W-1:0]                                              rd_slot_r;
 
   vec_tag_t [      SLOTS-1:0]                                              ring_tag_r;
-  logic     [      SLOTS-1:0][ NUM_LEVELS-1:0][        Z_W-1:0]            ring_z_r;
+  logic     [    Z_HOLDS-1:0]                                              z_load;
+  logic     [    Z_HOLDS-1:0][     Z_ROWS-1:0][        Z_W-1:0]            z_hold_r;
   logic     [      SLOTS-1:0][      K_MAX-1:0][PATH_LEVELS-1:0][SYM_W-1:0] ring_path_r;
 
   logic     [      K_MAX-1:0][PATH_LEVELS-1:0][      SYM_W-1:0]            slot_path;
@@ -124,7 +137,7 @@ module jmd_bmrg
     delay[FINAL_AT+2] || delay[FINAL_AT+3], delay[FINAL_AT+1] || delay[FINAL_AT+3]
   };
 
-  // Frame ring: tag, z and parent paths
+  // Frame ring: tag and parent paths
   assign path_write = i_head_valid || head_beats_r != '0;
   assign path_at = {
     head_beats_r[1] || head_beats_r[2], head_beats_r[0] || head_beats_r[2], LANE_W'(0)
@@ -147,11 +160,30 @@ module jmd_bmrg
   always_ff @(posedge i_clk) begin
     if (i_head_valid) begin
       ring_tag_r[wr_slot_r] <= i_head_tag;
-      ring_z_r[wr_slot_r]   <= i_head_z;
     end
     if (path_write) begin
       for (int lane = 0; lane < K_PER_CYCLE; lane++) begin
         ring_path_r[wr_slot_r][path_at+(LANE_W+2)'(lane)] <= i_path[lane];
+      end
+    end
+  end
+
+  // z chain
+  always_comb begin
+    z_load = '0;
+    z_load[0] = head_beats_r[FRAME-2];
+    for (int j = 1; j < Z_HOLDS; j++) begin
+      z_load[j] = delay[FRAME*(j+1)-1-HEAD_LEAD];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (z_load[0]) begin
+      z_hold_r[0] <= i_head_z;
+    end
+    for (int j = 1; j < Z_HOLDS; j++) begin
+      if (z_load[j]) begin
+        z_hold_r[j] <= z_hold_r[j-1];
       end
     end
   end
@@ -304,11 +336,17 @@ module jmd_bmrg
   end
 
   assign o_valid = valid_r;
-  assign o_tag = tag_r;
-  assign o_z = ring_z_r[rd_slot_r];
+  assign o_tag   = tag_r;
+  always_comb begin
+    o_z = '0;
+    for (int l = 0; l < ROW; l++) begin
+      o_z[l] = z_hold_r[Z_HOLDS-1][l];
+    end
+  end
   assign o_surv = surv_r;
 
-  // The child rank only orders ties, and a stage without levels above has no path
+  // The child rank only orders ties, a stage without levels above has no
+  // path and the last stage passes no z
   logic unused_bits;
   always_comb begin
     unused_bits = 1'b0;
@@ -317,6 +355,9 @@ module jmd_bmrg
     end
     if (STAGE == 0) begin
       unused_bits ^= ^slot_path;
+    end
+    if (ROW == 0) begin
+      unused_bits ^= ^z_hold_r;
     end
   end
 

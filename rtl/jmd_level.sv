@@ -22,11 +22,12 @@ module jmd_level
 );
 
   localparam int PATH_LEVELS = (STAGE > 0) ? STAGE : 1;
+  localparam int Z_ROWS = (STAGE < NUM_LEVELS - 1) ? NUM_LEVELS - 1 - STAGE : 1;
   localparam int CHILDREN = (K_MAX < 1 << (BITS_MAX / 2)) ? K_MAX : 1 << (BITS_MAX / 2);
 
   logic                                                      head_valid;
   vec_tag_t                                                  head_tag;
-  logic     [ NUM_LEVELS-1:0][        Z_W-1:0]               head_z;
+  logic     [     Z_ROWS-1:0][        Z_W-1:0]               head_z;
   logic     [K_PER_CYCLE-1:0][PATH_LEVELS-1:0][   SYM_W-1:0] path;
   logic                                                      child_frame;
   logic     [K_PER_CYCLE-1:0][   CHILDREN-1:0]               child_valid;

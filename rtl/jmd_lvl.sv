@@ -10,6 +10,7 @@ module jmd_lvl
 #(
     parameter  int STAGE       = 0,
     localparam int PATH_LEVELS = (STAGE > 0) ? STAGE : 1,
+    localparam int Z_ROWS      = (STAGE < NUM_LEVELS - 1) ? NUM_LEVELS - 1 - STAGE : 1,
     localparam int CHILDREN    = (K_MAX < 1 << (BITS_MAX / 2)) ? K_MAX : 1 << (BITS_MAX / 2)
 ) (
     input  logic                                                      i_clk,
@@ -26,7 +27,7 @@ module jmd_lvl
     // frame head and parent paths, one cycle after the input
     output logic                                                      o_head_valid,
     output vec_tag_t                                                  o_head_tag,
-    output logic     [ NUM_LEVELS-1:0][        Z_W-1:0]               o_head_z,
+    output logic     [     Z_ROWS-1:0][        Z_W-1:0]               o_head_z,
     output logic     [K_PER_CYCLE-1:0][PATH_LEVELS-1:0][   SYM_W-1:0] o_path,
     // children, five cycles after the input
     output logic                                                      o_valid,
@@ -89,7 +90,8 @@ module jmd_lvl
   // Frame pipeline
   logic                                                         head_valid_r;
   vec_tag_t                                                     head_tag_r;
-  logic        [ NUM_LEVELS-1:0][        Z_W-1:0]               head_z_r;
+  logic        [     Z_ROWS-1:0][        Z_W-1:0]               head_z_r;
+  logic        [        Z_W-1:0]                                head_row_z_r;
   logic                                                         frame2_r;
   logic                                                         frame3_r;
   logic                                                         frame4_r;
@@ -170,8 +172,8 @@ module jmd_lvl
 
   // Input register
   always_ff @(posedge i_clk) begin
-    head_tag_r <= i_tag;
-    head_z_r   <= i_z;
+    head_tag_r   <= i_tag;
+    head_row_z_r <= i_z[ROW];
     for (int lane = 0; lane < K_PER_CYCLE; lane++) begin
       par1_valid_r[lane]  <= i_surv[lane].valid;
       par1_metric_r[lane] <= i_surv[lane].metric;
@@ -179,6 +181,23 @@ module jmd_lvl
         par1_path_r[lane][l] <= (STAGE > 0) ? i_surv[lane].sym[(ROW+1+l)%NUM_LEVELS] : '0;
       end
     end
+  end
+
+  // The rows below go on, held for the frame
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      for (int l = 0; l < Z_ROWS; l++) begin
+        head_z_r[l] <= (l < ROW) ? i_z[l] : '0;
+      end
+    end
+  end
+
+  // Rows above this one are used up
+  logic unused_z;
+  if (ROW < NUM_LEVELS - 1) begin : g_used_z
+    assign unused_z = ^i_z[NUM_LEVELS-1:ROW+1];
+  end else begin : g_no_used_z
+    assign unused_z = 1'b0;
   end
 
   assign o_head_valid = head_valid_r;
@@ -213,7 +232,7 @@ module jmd_lvl
 
   always_ff @(posedge i_clk) begin
     if (head_valid_r) begin
-      z_a_r      <= head_z_r[ROW];
+      z_a_r      <= head_row_z_r;
       u_mult_a_r <= u_mult_nxt;
       rd_a_r     <= i_row_rd_data.rd;
       rd2_a_r    <= i_row_rd_data.rd2;

@@ -21,6 +21,7 @@ namespace {
 constexpr int kStage = STAGE;
 constexpr int kRow = B::kLevels - 1 - kStage;
 constexpr int kPathLevels = kStage > 0 ? kStage : 1;
+constexpr int kZRows = kRow > 0 ? kRow : 1;
 constexpr int kHeadLead = 4;
 #ifdef JMD_REDUCED
 constexpr int kLatency = 10;
@@ -253,7 +254,7 @@ int main(int argc, char **argv) {
     }
 
     // Idle inputs carry garbage
-    Bits head_tag(B::kTagW), head_z(B::kLevels * B::kZW);
+    Bits head_tag(B::kTagW), head_z(kZRows * B::kZW);
     Bits path(B::kLanes * kPathLevels * B::kSymW);
     Bits cvalid(B::kLanes * B::kChildren), cmetric(B::kLanes * B::kChildren * B::kMetricW);
     Bits csym(B::kLanes * B::kChildren * B::kSymW);
@@ -268,7 +269,9 @@ int main(int argc, char **argv) {
       if (beat >= 0 && beat < B::kFrame) {
         head_valid = beat == 0;
         head_tag = f.tag;
-        head_z = f.z;
+        // The stage takes only the rows below its own
+        for (int l = 0; l < kZRows; l++)
+          head_z.set(l * B::kZW, B::kZW, l < kRow ? f.z.get(l * B::kZW, B::kZW) : 0);
         for (int lane = 0; lane < B::kLanes; lane++)
           for (int l = 0; l < kPathLevels; l++)
             path.set((lane * kPathLevels + l) * B::kSymW, B::kSymW,
@@ -311,8 +314,10 @@ int main(int argc, char **argv) {
             fail(describe(current) + ": o_valid at cycle " + std::to_string(t) + ", expected " +
                  std::to_string(expected));
           if (!(tb::take(top.o_tag, B::kTagW) == current.tag)) fail(describe(current) + ": o_tag");
-          if (!(tb::take(top.o_z, B::kLevels * B::kZW) == current.z))
-            fail(describe(current) + ": o_z");
+          Bits zexp(B::kLevels * B::kZW);
+          for (int l = 0; l < kRow; l++)
+            zexp.set(l * B::kZW, B::kZW, current.z.get(l * B::kZW, B::kZW));
+          if (!(tb::take(top.o_z, B::kLevels * B::kZW) == zexp)) fail(describe(current) + ": o_z");
           out_beat = 0;
         }
       } else if (!in_flight.empty() && t > in_flight.front().start + kHeadLead + kLatency) {

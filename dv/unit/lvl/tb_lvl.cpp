@@ -377,7 +377,8 @@ int main(int argc, char **argv) {
                " cycles, expected " + std::to_string(kLatency));
         if (!(tb::take(top.o_tag, B::kTagW) == current.tag)) fail(describe(current) + ": o_tag");
         Bits zexp(B::kLevels * B::kZW);
-        for (int l = 0; l < B::kLevels; l++) zexp.set(l * B::kZW, B::kZW, uint64_t(current.z[l]));
+        // Only the rows below this stage's row go on
+        for (int l = 0; l < kRow; l++) zexp.set(l * B::kZW, B::kZW, uint64_t(current.z[l]));
         if (!(tb::take(top.o_z, B::kLevels * B::kZW) == zexp)) fail(describe(current) + ": o_z");
         out_beat = 0;
       }
