@@ -546,12 +546,14 @@ o_child_sym    ``K_PER_CYCLE x CHILDREN x SYM_W``       child symbols at row ``r
 ``o_path`` follows the head over the four beats of the frame, and the
 children follow four cycles later in the same beat order.
 
-Stage 15 of the full build synthesizes to 183,275 ASAP7 cells, 16,217 of
-them registers, and meets 400 MHz at the slow corner with 516 ps of worst
+Stage 15 of the full build synthesizes to 175,797 ASAP7 cells, 14,317 of
+them registers, and meets 400 MHz at the slow corner with 655 ps of worst
 setup slack (``make syn-stage``, which runs the ORFS Yosys step and then
 OpenSTA with an ideal clock and no wire load). The worst paths are the
-interference cancellation and the child sums in ``jmd_lvl``. The merge
-layers keep at least 536 ps.
+child sums (655 ps) and the interference cancellation (670 ps) in
+``jmd_lvl``. The merge layers keep at least 685 ps. Stage 15 carries no
+``z``, so other stages are larger by their ``z`` chain, ``4 r Z_W``
+registers for row ``r``.
 
 jmd_soft
 --------

@@ -102,7 +102,7 @@ module jmd_rot
   assign qh_rd = i_qh_rd_data;
 
   // Vector and tag capture
-  // The right feeds of half 0 are kept for cycles 3 and 4. Half 1 is taken
+  // Half 0's upper feeds are kept for cycles 3 and 4. Half 1 is taken
   // straight from the store, whose read data holds until the next read.
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
