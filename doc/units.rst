@@ -403,12 +403,39 @@ jmd_rot
 
 ``o_z[2k]`` is ``Re z_k`` and ``o_z[2k+1]`` is ``Im z_k``. The root frame
 has survivor 0 valid with metric 0 and symbols 0, every other survivor
-invalid. Latency from ``i_valid`` to ``o_valid`` is at most 8 cycles.
+invalid. The latency from ``i_valid`` to ``o_valid`` is exactly 11 cycles
+in the full build and 10 in the reduced build (``make test-rot`` checks it
+on every frame of the full build).
 
 ``jmd_rot`` reads ``Q^H`` half 0 in the cycle of ``i_valid`` and half 1 in
 the next cycle, and sets ``o_qh_rd_last`` on the half 1 read of a vector
 with ``blk_last``. ``i_tag`` and ``i_data`` are sampled with ``i_valid``
-only. The latency is exactly 8 cycles.
+only.
+
+The 32 complex multipliers work for four cycles on each vector. The store
+output is registered together with the matching samples before it reaches a
+multiplier, and every sum after the multipliers is a two-operand add in its
+own register stage. We add the rounding constant as an increment by bit 13
+of the row total in the saturation stage, which needs no adder level of its
+own. In cycles after ``i_valid``:
+
+===== ============================================================
+cycle step
+===== ============================================================
+1     half 0 read data, operands for rows 0 to 3 on feeds 0 to 7
+2     half 1 read data, operands for rows 4 to 7 on feeds 0 to 7
+3     operands for every row on feeds 8 to 11
+4     operands for every row on feeds 12 to 15
+4-7   products of the operands of cycles 1 to 4
+4-7   adder tree of feeds 0 to 7, for rows 0 to 3 first
+6-8   adder tree of each quarter of the feeds
+8     feeds 0 to 7 plus feeds 8 to 11
+9     plus feeds 12 to 15
+10    rounding and saturation
+11    ``o_valid``
+===== ============================================================
+
+The reduced build has one adder level less in each tree.
 
 jmd_lvl and jmd_bmrg
 --------------------
@@ -439,7 +466,9 @@ and 15 in the reduced build, the same for every stage and mode
 of the search step in ``interface.rst`` with the list size of ``i_tag.k``,
 and entries at rank ``K`` or more are invalid. An invalid survivor's metric
 and symbols are undefined, and a valid survivor's symbols below row ``r`` are
-zero. ``o_tag`` and ``o_z`` are ``i_tag`` and ``i_z`` unchanged.
+zero. ``o_tag`` is ``i_tag`` unchanged. ``o_z`` carries the rows of ``i_z``
+below ``r`` and is zero from row ``r`` up, because no later stage reads
+those rows.
 
 The stage reads its row in the cycle of ``i_valid``, with ``o_row_rd_last``
 equal to ``i_tag.blk_last``, and uses the data in the next cycle. A
@@ -491,9 +520,13 @@ gather              1 cycle              1 cycle
 total               16 cycles            15 cycles
 =================== ==================== ====================
 
-The parents' symbol paths and the frame's tag and ``z`` wait in a ring of
-five frame slots. Each output beat gathers its survivors' paths by parent
-rank and adds the new symbol at row ``r``.
+The parents' symbol paths and the frame's tag wait in a ring of five frame
+slots. Each output beat gathers its survivors' paths by parent rank and
+adds the new symbol at row ``r``. The rows of ``z`` below ``r`` pass along a
+chain of four registers instead (one in ``jmd_lvl``, three in
+``jmd_bmrg``), each loaded in the last cycle its predecessor holds the
+frame. That takes fewer copies than the ring and needs no read
+multiplexer.
 
 The pair's internal ports, from ``jmd_lvl`` to ``jmd_bmrg``:
 
@@ -502,7 +535,7 @@ port           width                                    meaning
 ============== ======================================== ==============================================
 o_head_valid   1                                        frame head, one cycle after ``i_valid``
 o_head_tag     ``vec_tag_t``                            the frame's tag
-o_head_z       ``NUM_LEVELS x Z_W``                     the frame's ``z``
+o_head_z       ``max(r, 1) x Z_W``                      ``z`` below row ``r``, held four cycles
 o_path         ``K_PER_CYCLE x max(STAGE, 1) x SYM_W``  each beat's parent symbols on rows ``r+1`` up
 o_valid        1                                        first beat of children, five cycles after ``i_valid``
 o_child_valid  ``K_PER_CYCLE x CHILDREN``               child valid flags
@@ -513,12 +546,14 @@ o_child_sym    ``K_PER_CYCLE x CHILDREN x SYM_W``       child symbols at row ``r
 ``o_path`` follows the head over the four beats of the frame, and the
 children follow four cycles later in the same beat order.
 
-Stage 15 of the full build synthesizes to 183,275 ASAP7 cells, 16,217 of
-them registers, and meets 400 MHz at the slow corner with 516 ps of worst
+Stage 15 of the full build synthesizes to 175,797 ASAP7 cells, 14,317 of
+them registers, and meets 400 MHz at the slow corner with 655 ps of worst
 setup slack (``make syn-stage``, which runs the ORFS Yosys step and then
 OpenSTA with an ideal clock and no wire load). The worst paths are the
-interference cancellation and the child sums in ``jmd_lvl``. The merge
-layers keep at least 536 ps.
+child sums (655 ps) and the interference cancellation (670 ps) in
+``jmd_lvl``. The merge layers keep at least 685 ps. Stage 15 carries no
+``z``, so other stages are larger by their ``z`` chain, ``4 r Z_W``
+registers for row ``r``.
 
 jmd_soft
 --------
@@ -729,7 +764,7 @@ Latency budget
 step                             cycles
 ================================ ======
 issue to sample word (ingress)   4
-rotation                         8
+rotation                         11
 level stage, each of NUM_LEVELS  18
 soft output                      8
 egress write to first beat       6
