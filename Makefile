@@ -25,7 +25,7 @@ SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED)
 UNIT_TESTS := common common-macro chst rot soft pool axi csr sched ctx
 # C++ testbenches: a fragment dv/harness/*.mk or dv/unit/*/*.mk adds names to HARNESS_TESTS and a test-<name> rule for each
 HARNESS_TESTS :=
-include $(wildcard dv/harness/*.mk dv/unit/*/*.mk syn/stage/stage.mk dv/coverage/coverage.mk dv/formal/formal.mk)
+include $(wildcard dv/harness/*.mk dv/unit/*/*.mk syn/syn.mk dv/coverage/coverage.mk dv/formal/formal.mk)
 TESTS := model $(UNIT_TESTS) $(HARNESS_TESTS)
 
 require = command -v $(1) > /dev/null || { echo "error: $(1) not found on PATH" >&2; exit 1; }

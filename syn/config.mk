@@ -1,0 +1,40 @@
+# OpenROAD flow settings on ASAP7 for every unit and build. syn/flow.sh sets
+# JMD_DESIGN, JMD_FILES, JMD_DEFINES, JMD_PARAMS and JMD_SYN_DIR.
+
+# Design
+export PLATFORM = asap7
+export DESIGN_NAME = $(JMD_DESIGN)
+export DESIGN_NICKNAME = $(JMD_DESIGN)
+export VERILOG_FILES = $(JMD_FILES)
+export VERILOG_TOP_PARAMS = $(JMD_PARAMS)
+export SDC_FILE = $(JMD_SYN_DIR)/constraint.sdc
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export VERILOG_DEFINES = -D JMD_ASAP7 $(JMD_DEFINES)
+export ADDER_MAP_FILE =
+export SYNTH_CANONICALIZE_TCL = $(JMD_SYN_DIR)/canonicalize.tcl
+export SYNTH_BLACKBOXES = $(JMD_BLACKBOXES)
+
+# RAM macros
+# Every macro the RAM wrappers in rtl/common can pick. A macro missing here
+# is an unknown module to synthesis, so the run fails rather than guessing.
+JMD_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_128x64 \
+             fakeram7_256x32 fakeram7_256x34 fakeram7_64x25 fakeram7_64x28 \
+             fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(JMD_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(JMD_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Corners
+# The macro libraries have a single corner, which both corners share.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2

@@ -1,0 +1,65 @@
+#!/usr/bin/env bash
+# Runs one design through the OpenROAD flow with syn/config.mk.
+# usage, from the repository root: syn/flow.sh synth|layout WORK DESIGN LIST.f [PARAMS] [BLACKBOXES]
+set -euo pipefail
+
+mode=$1
+work=$2
+design=$3
+list=$4
+params=${5:-}
+blackboxes=${6:-}
+
+syn_dir=$(pwd)/syn
+cores=${SYN_CORES:-2}
+
+fail() {
+  echo "error: $design: $*" >&2
+  exit 1
+}
+
+# Tools
+[[ -n ${FLOW_HOME:-} && -f $FLOW_HOME/Makefile ]] || fail "FLOW_HOME must name the OpenROAD flow"
+for tool in yosys openroad sta; do
+  command -v $tool > /dev/null || fail "$tool not found on PATH"
+done
+
+# Sources
+# The flow does not track the config or the SDC, so every run starts afresh.
+mkdir -p "$work"
+work=$(cd "$work" && pwd)
+rm -rf "$work"/{logs,objects,reports,results} "$work"/*.log
+files=$("$syn_dir/flist.sh" files "$list") || fail "sources incomplete"
+defines=$("$syn_dir/flist.sh" defines "$list")
+
+flow() {
+  env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp \
+    make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$syn_dir/config.mk" \
+    WORK_HOME="$work" NUM_CORES="$cores" \
+    JMD_DESIGN="$design" JMD_FILES="$(echo $files)" JMD_DEFINES="$(echo $defines)" \
+    JMD_PARAMS="$params" JMD_BLACKBOXES="$blackboxes" JMD_SYN_DIR="$syn_dir" "$@"
+}
+
+case $mode in
+  synth)
+    flow synth > "$work/flow.log" 2>&1 || fail "synthesis failed, see $work/flow.log"
+
+    # Slow corner libraries as the flow sees them
+    libs=$(flow print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
+    [[ -n $libs ]] || fail "no slow corner libraries"
+    JMD_LIBS="$libs" JMD_NETLIST=$work/results/asap7/$design/base/1_2_yosys.v \
+      JMD_DESIGN=$design JMD_SDC=$syn_dir/constraint.sdc \
+      sta -no_init -no_splash -exit "$syn_dir/synth_sta.tcl" > "$work/sta.log" 2>&1 \
+      || fail "OpenSTA failed, see $work/sta.log"
+    ;;
+
+  layout)
+    flow finish > "$work/flow.log" 2>&1 || fail "flow failed, see $work/flow.log"
+    flow run RUN_SCRIPT="$syn_dir/layout_check.tcl" RUN_LOG_NAME_STEM=check \
+      > "$work/check.log" 2>&1 || fail "layout check failed, see $work/check.log"
+    ;;
+
+  *)
+    fail "unknown mode $mode"
+    ;;
+esac

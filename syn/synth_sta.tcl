@@ -1,0 +1,32 @@
+# Slow-corner timing of a synthesized netlist, ideal clock and no wires
+
+foreach lib $::env(JMD_LIBS) {
+  read_liberty $lib
+}
+read_verilog $::env(JMD_NETLIST)
+link_design $::env(JMD_DESIGN)
+read_sdc $::env(JMD_SDC)
+
+# Until placement the reset port drives every flip-flop without a buffer
+# tree, so its paths are left out here. Only data pins are timed.
+set reset_port [get_ports -quiet i_rst_n]
+if { [llength $reset_port] > 0 } {
+  set_false_path -from $reset_port
+}
+
+# Size
+set cells [get_cells *]
+set area 0.0
+foreach cell $cells {
+  set area [expr {$area + [get_property [get_lib_cells -of_objects $cell] area]}]
+}
+puts "cells: [llength $cells]"
+puts "macros: [llength [get_cells -quiet -filter {ref_name =~ fake*}]]"
+puts "area: [format %.1f $area]"
+
+# Setup
+report_checks -path_delay max -group_path_count 10 -fields {fanout cap slew} -digits 1
+report_tns -digits 1
+set path [lindex [find_timing_paths -path_delay max -group_path_count 1] 0]
+puts "setup slack: [format %.1f [get_property $path slack]]"
+puts "worst path: [get_full_name [get_property $path startpoint]] -> [get_full_name [get_property $path endpoint]]"
