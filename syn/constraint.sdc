@@ -18,7 +18,12 @@ set macro_input [dict create max [expr {218 + $wire_delay}] min 30]
 set macro_output [dict create max [expr {50 + $wire_delay}] min -50]
 
 set macro_inputs {i_qh_rd_data* i_row_rd_data* i_soft_rd_data*}
-set macro_outputs {o_qh_rd* o_row_rd* o_soft_rd*}
+set macro_outputs {}
+foreach store {qh row soft} {
+  foreach field {{} _ctx* _bank* _half* _last*} {
+    lappend macro_outputs o_${store}_rd$field
+  }
+}
 
 set clock_port [get_ports i_clk]
 set data_inputs [delete_from_list [all_inputs] $clock_port]

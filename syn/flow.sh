@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Runs one design through the OpenROAD flow with syn/config.mk.
-# usage, from the repository root: syn/flow.sh synth|layout WORK DESIGN LIST.f [PARAMS] [BLACKBOXES]
+# usage, from the repository root:
+#   syn/flow.sh synth|sta|layout WORK DESIGN LIST.f [PARAMS] [BLACKBOXES]
 set -euo pipefail
 
 mode=$1
@@ -28,7 +29,9 @@ done
 # The flow does not track the config or the SDC, so every run starts afresh.
 mkdir -p "$work"
 work=$(cd "$work" && pwd)
-rm -rf "$work"/{logs,objects,reports,results} "$work"/*.log
+if [[ $mode != sta ]]; then
+  rm -rf "$work"/{logs,objects,reports,results} "$work"/*.log
+fi
 files=$("$syn_dir/flist.sh" files "$list") || fail "sources incomplete"
 defines=$("$syn_dir/flist.sh" defines "$list")
 
@@ -40,17 +43,32 @@ flow() {
     JMD_PARAMS="$params" JMD_BLACKBOXES="$blackboxes" JMD_SYN_DIR="$syn_dir" "$@"
 }
 
+# Slow-corner timing of the netlist. The glue netlist gives its units'
+# parameters, which OpenSTA cannot read, so they are dropped and the units
+# are linked as black boxes.
+netlist=$work/results/asap7/$design/base/1_2_yosys.v
+timing() {
+  local libs sta_netlist=$netlist
+  libs=$(flow print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
+  [[ -n $libs ]] || fail "no slow corner libraries"
+  [[ -f $netlist ]] || fail "$netlist missing"
+  if [[ -n $blackboxes ]]; then
+    sta_netlist=$work/glue.v
+    perl -0pe 's/#\(\s*(?:\.\w+\([^()]*\)\s*,?\s*)*\)//g' "$netlist" > "$sta_netlist"
+  fi
+  JMD_LIBS="$libs" JMD_NETLIST=$sta_netlist JMD_DESIGN=$design JMD_SDC=$syn_dir/constraint.sdc \
+    sta -no_init -no_splash -exit "$syn_dir/synth_sta.tcl" > "$work/sta.log" 2>&1 \
+    || fail "OpenSTA failed, see $work/sta.log"
+}
+
 case $mode in
   synth)
-    flow synth > "$work/flow.log" 2>&1 || fail "synthesis failed, see $work/flow.log"
+    flow "$netlist" > "$work/flow.log" 2>&1 || fail "synthesis failed, see $work/flow.log"
+    timing
+    ;;
 
-    # Slow corner libraries as the flow sees them
-    libs=$(flow print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
-    [[ -n $libs ]] || fail "no slow corner libraries"
-    JMD_LIBS="$libs" JMD_NETLIST=$work/results/asap7/$design/base/1_2_yosys.v \
-      JMD_DESIGN=$design JMD_SDC=$syn_dir/constraint.sdc \
-      sta -no_init -no_splash -exit "$syn_dir/synth_sta.tcl" > "$work/sta.log" 2>&1 \
-      || fail "OpenSTA failed, see $work/sta.log"
+  sta)
+    timing
     ;;
 
   layout)
