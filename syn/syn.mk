@@ -26,7 +26,7 @@ SYN_PARAMS_reduced_jmd_cmul := $(SYN_PARAMS_full_jmd_cmul)
 # Units and parts laid out from the reduced build
 SYN_PNR_UNITS ?= jmd_ctx jmd_csr jmd_sched jmd_soft jmd_chst jmd_jobq jmd_ingress jmd_egress
 
-.PHONY: synth syn-stage pnr pnr-report gate-reset
+.PHONY: synth syn-stage pnr pnr-report gate-reset gate-reset-top
 
 # Full build: every unit, the level stage and the glue, then the table
 synth: $(SYN_UNITS:%=synth-%) synth-glue
@@ -57,19 +57,42 @@ $(SYN_UNITS:%=synth-reduced-%) $(SYN_PARTS:%=synth-reduced-%): synth-reduced-%: 
 synth-reduced: FORCE
 	syn/flow.sh synth $(SYN_WORK)/reduced-top jmd_top rtl/jmd_reduced.f
 
-# Reduced netlist from synth-reduced, started from X in Icarus with the
-# platform's cell models, must leave reset with every control output known
-SYN_GATE_NETLIST = $(SYN_WORK)/reduced-top/results/asap7/jmd_top/base/1_2_yosys.v
+# Gate-level reset
+# A netlist started from X in Icarus with the platform's cell models must
+# leave reset with every control output known. The whole reduced top is past
+# what synthesizes here in reasonable time, so gate-reset checks the units
+# that drive the top's control outputs from their own reduced netlists, and
+# gate-reset-top checks the reduced top once synth-reduced has been run.
+SYN_GATE_UNITS := jmd_csr jmd_jobq jmd_ingress jmd_egress
+SYN_GATE_OUTPUTS_jmd_csr := o_s_awready o_s_wready o_s_bvalid o_s_arready o_s_rvalid o_irq
+SYN_GATE_OUTPUTS_jmd_jobq := o_m_arvalid o_m_rready
+SYN_GATE_OUTPUTS_jmd_ingress := o_smp_tready o_scr_valid
+SYN_GATE_OUTPUTS_jmd_egress := o_llr_tvalid o_lab_valid
 SYN_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+syn_netlist = $(SYN_WORK)/reduced-$(1)/results/asap7/$(1)/base/1_2_yosys.v
 
-gate-reset: FORCE
+# Simulation $(1) of testbench $(4) from $(2) with netlist $(3), passing on a PASS line
+define syn_gate_run
 	@test -n "$$FLOW_HOME" || { echo "error: FLOW_HOME must name the OpenROAD flow" >&2; exit 1; }
 	@$(call require,iverilog)
-	@$(call require_file,$(SYN_GATE_NETLIST))
+	@$(call require_file,$(3))
 	mkdir -p $(SYN_WORK)/gate
-	iverilog -g2012 -DJMD_REDUCED -s tb_gate_reset -o $(SYN_WORK)/gate/sim \
-		rtl/jmd_pkg.sv $(SYN_GATE_NETLIST) $(SYN_CELL_MODELS) -c rtl/asap7/asap7_models.f \
-		syn/gate/tb_gate_reset.sv
-	vvp -n $(SYN_WORK)/gate/sim | tee $(SYN_WORK)/gate/sim.log
-	grep -qx PASS $(SYN_WORK)/gate/sim.log && ! grep -q FAIL $(SYN_WORK)/gate/sim.log
+	iverilog -g2012 -DJMD_REDUCED -s $(4) -o $(SYN_WORK)/gate/$(1) $(3) $(SYN_CELL_MODELS) \
+		-c rtl/asap7/asap7_models.f $(2)
+	vvp -n $(SYN_WORK)/gate/$(1) | tee $(SYN_WORK)/gate/$(1).log
+	grep -qx PASS $(SYN_WORK)/gate/$(1).log && ! grep -q FAIL $(SYN_WORK)/gate/$(1).log \
+		|| { echo "error: $(1) failed" >&2; exit 1; }
+endef
+
+gate-reset: $(SYN_GATE_UNITS:%=gate-reset-%)
+
+$(SYN_GATE_UNITS:%=gate-reset-%): gate-reset-%: FORCE
+	@$(call require_file,$(call syn_netlist,$*))
+	mkdir -p $(SYN_WORK)/gate
+	syn/gate/unit_reset_tb.py $(call syn_netlist,$*) $* "$(SYN_GATE_OUTPUTS_$*)" \
+		> $(SYN_WORK)/gate/tb_$*.sv
+	$(call syn_gate_run,$*,$(SYN_WORK)/gate/tb_$*.sv,$(call syn_netlist,$*),tb_unit_reset)
+
+gate-reset-top: FORCE
+	$(call syn_gate_run,jmd_top,rtl/jmd_pkg.sv syn/gate/tb_gate_reset.sv,$(SYN_WORK)/reduced-top/results/asap7/jmd_top/base/1_2_yosys.v,tb_gate_reset)
