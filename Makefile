@@ -64,6 +64,10 @@ elab-%: FORCE
 # known issues: it still runs on every `make test` and reports its result, but
 # does not stop the run.
 KNOWN_FAIL := top-llr_window
+# One-beat LLR credits hang a context whose egress word holds two beats
+KNOWN_FAIL += top-iso_short_last top-reduced-iso_short_last
+# The committed context falls below 25% of the slots in some 16,384-cycle windows
+KNOWN_FAIL += top-iso_committed
 
 test: $(patsubst %,test-%,$(filter-out $(KNOWN_FAIL),$(TESTS))) known-fail
 

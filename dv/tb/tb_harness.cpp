@@ -349,4 +349,22 @@ void Harness::finish_clean(const std::vector<int> &ctxs) {
   if (env.ports().irq) env.fail("o_irq high with no event set");
 }
 
+std::shared_ptr<VectorTimes> VectorTimes::attach(Harness &h) {
+  std::shared_ptr<VectorTimes> times(new VectorTimes(h.num_ctx));
+  Env &env = h.env;
+  env.every_cycle([times, &env] { times->beat(env.ports(), env.cycle()); });
+  return times;
+}
+
+void VectorTimes::beat(const Ports &p, long cycle) {
+  if (!p.rst_n || !p.llr_tvalid || !p.llr_tready) return;
+  const int c = int(p.llr_tid);
+  if (c >= int(lpv_.size()) || lpv_[c] == 0) return;
+  llrs_[c] += __builtin_popcount(p.llr_tkeep);
+  while (long(cycles[c].size() + 1) * lpv_[c] <= llrs_[c]) {
+    cycles[c].push_back(cycle);
+    all.push_back({cycle, c});
+  }
+}
+
 }  // namespace tb

@@ -3,6 +3,7 @@
 #include <cstdint>
 #include <functional>
 #include <map>
+#include <memory>
 #include <string>
 #include <vector>
 
@@ -122,6 +123,23 @@ class Harness {
   std::map<long, Block> blocks_;
   long next_block_ = 0;
   std::vector<uint8_t> junk_bytes(size_t n);
+};
+
+// Cycle in which each LLR vector's last LLR was accepted, for contexts whose
+// mode stays fixed while they are tracked (LLRs are counted from TKEEP)
+class VectorTimes {
+ public:
+  static std::shared_ptr<VectorTimes> attach(Harness &h);
+  void track(int ctx, int llrs_per_vector) { lpv_[ctx] = llrs_per_vector; }
+
+  std::vector<std::vector<long>> cycles;  // per context
+  std::vector<std::pair<long, int>> all;  // (cycle, context) in order
+
+ private:
+  explicit VectorTimes(int num_ctx) : cycles(num_ctx), lpv_(num_ctx, 0), llrs_(num_ctx, 0) {}
+  void beat(const Ports &p, long cycle);
+  std::vector<int> lpv_;
+  std::vector<long> llrs_;
 };
 
 // Gray-mapped bit t (MSB first) of odd PAM symbol s
