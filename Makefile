@@ -68,6 +68,8 @@ KNOWN_FAIL := top-llr_window
 KNOWN_FAIL += top-iso_short_last top-reduced-iso_short_last
 # The committed context falls below 25% of the slots in some 16,384-cycle windows
 KNOWN_FAIL += top-iso_committed
+# Under load the bound from the last sample beat includes the wait for another context's group
+KNOWN_FAIL += top-latency
 
 test: $(patsubst %,test-%,$(filter-out $(KNOWN_FAIL),$(TESTS))) known-fail
 

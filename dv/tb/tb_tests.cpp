@@ -325,6 +325,45 @@ void test_rate_one_ctx(Harness &h) {
   if (!ok) h.env.fail("below one vector per 4 cycles at 96-vector blocks: " + figures);
 }
 
+// One 16-vector group of context 0, held until its channel and credits are in
+// place; returns the cycles of its last sample beat and its first and last LLR beats
+struct GroupTimes {
+  long last_in = -1;
+  long first_out = -1;
+  long last_out = -1;
+};
+
+GroupTimes latency_group(Harness &h, int len, long &qr_done) {
+  GroupTimes t;
+  long target_block = -1;
+  h.chan.on_sent = [&](const SampleVector &v, long cycle) {
+    if (v.block == target_block && v.last) t.last_in = cycle;
+  };
+  h.sb.on_block_done = [&](const ExpectedBlock &b, long cycle) {
+    if (b.id != target_block) return;
+    t.first_out = b.first_cycle;
+    t.last_out = cycle;
+  };
+  h.chan.hold[0] = true;
+  Block &blk = h.send(0, len, random_channel(h, 5, 20));
+  target_block = blk.id;
+  qr_done++;
+  const long start = h.env.cycle();
+  while (read_ctx(h, 0, reg::kStatQr) < uint32_t(qr_done)) {
+    if (h.env.cycle() - start > 40000) h.env.fail("ctx=0: QR of the latency block did not finish");
+    h.env.run(16);
+  }
+  const int beats = (len * blk.mode.llrs_per_vector() + 15) / 16;
+  h.env.wait_until([&] { return h.chan.credits(0) >= len && h.dec.granted(0) >= beats; }, 5000,
+                   "credits for the latency block");
+  h.env.run(20);
+  h.chan.hold[0] = false;
+  h.env.wait_until([&] { return t.last_out >= 0; }, 20000, "the latency block to leave");
+  h.chan.on_sent = nullptr;
+  h.sb.on_block_done = nullptr;
+  return t;
+}
+
 void test_latency(Harness &h) {
   h.start();
   h.memory.latency_min = 10;
@@ -333,42 +372,69 @@ void test_latency(Harness &h) {
   const Mode m = make_mode(h.build.nr_max, h.build.nt_max, 0, h.build.k_max);
   h.setup(0, setup_of(m));
 
-  long last_in = -1, last_out = -1;
-  long target_block = -1;
-  h.chan.on_sent = [&](const SampleVector &v, long cycle) {
-    if (v.block == target_block && v.last) last_in = cycle;
-  };
-  h.sb.on_block_done = [&](const ExpectedBlock &b, long cycle) {
-    if (b.id == target_block) last_out = cycle;
-  };
-
   bool ok = true;
   long qr_done = 0;
   for (int len : {16, 16, 1, 8}) {
-    // Channel ready and every credit in place before the samples go
-    h.chan.hold[0] = true;
-    Block &blk = h.send(0, len, random_channel(h, 5, 20));
-    target_block = blk.id;
-    qr_done++;
-    const long start = h.env.cycle();
-    while (read_ctx(h, 0, reg::kStatQr) < uint32_t(qr_done)) {
-      if (h.env.cycle() - start > 20000) h.env.fail("ctx=0: QR of the latency block did not finish");
-      h.env.run(16);
-    }
-    h.env.wait_until([&] { return h.chan.credits(0) >= len && h.dec.granted(0) >= 2 * len; }, 5000,
-                     "credits for the latency block");
-    h.env.run(20);
-    last_in = last_out = -1;
-    h.chan.hold[0] = false;
+    const GroupTimes t = latency_group(h, len, qr_done);
     h.wait_done(20000);
-    const long latency = last_out - last_in;
+    const long latency = t.last_out - t.last_in;
     std::printf("latency: Nr %d Nt %d QPSK K %d, %d-vector group: %ld cycles from the group's last sample "
                 "beat accepted to its last LLR beat accepted\n",
                 m.nr, m.nt, m.k, len, latency);
     if (len == 16 && latency > 400) ok = false;
   }
-  h.finish_clean({0});
-  if (!ok) h.env.fail("a 16-vector group at K 16 took more than 400 cycles");
+
+  // Most LLR beats per group, first alone
+  const Mode worst = make_mode(h.build.nr_max, h.build.nt_max, 2, h.build.k_max);
+  if (h.commit(0, worst)) h.env.fail("ctx=0: valid commit rejected");
+  long worst_alone = 0;
+  for (int k = 0; k < 4; k++) {
+    const GroupTimes t = latency_group(h, 16, qr_done);
+    worst_alone = std::max(worst_alone, t.last_out - t.last_in);
+  }
+  h.wait_done(20000);
+  std::printf("latency: %s alone, 16-vector group: %ld cycles at most from the group's last sample beat accepted "
+              "to its last LLR beat accepted, over 4 groups\n",
+              mode_text(worst).c_str(), worst_alone);
+  if (worst_alone > 400) ok = false;
+
+  // Then with every other context loading the pipeline. Context 0 has a
+  // committed share, so its group goes at the first pick after any group
+  // of another context that is being issued, and that wait is part of what
+  // is measured from the last sample beat.
+  h.regs.write(reg::ctx(0, reg::kRate), 128);
+  std::vector<int> ctxs = {0};
+  for (int c = 1; c < h.num_ctx; c++) {
+    h.setup(c, setup_of(worst));
+    ctxs.push_back(c);
+    for (int k = 0; k < 5; k++) h.send(c, 200, random_channel(h, 5, 20));
+  }
+  // Vectors of the pipeline's fixed latency from issue to the egress write
+  const int stage = h.build.num_ctx == 16 ? 16 : 15;
+  const long fixed = 4 + 8 + long(h.build.levels()) * stage + 8;
+  long worst_upper = 0, worst_lower = 0;
+  h.env.wait_until([&] { return h.sb.blocks_done[1] >= 1; }, 100000, "the other contexts to start");
+  for (int k = 0; k < 8; k++) {
+    const GroupTimes t = latency_group(h, 16, qr_done);
+    int loaded = 0;
+    for (int c = 1; c < h.num_ctx; c++) loaded += h.chan.queued(c) > 0 || h.sb.pending(c) > 1;
+    const long upper = t.last_out - t.last_in;
+    const long lower = t.last_out - t.first_out + fixed;
+    worst_upper = std::max(worst_upper, upper);
+    worst_lower = std::max(worst_lower, lower);
+    std::printf("latency: %s, 16-vector group with %d of %d other contexts backlogged: at most %ld cycles from "
+                "group issue to its last LLR beat (measured from its last sample beat), at least %ld (from its "
+                "first LLR beat and the %ld-cycle fixed pipeline latency)\n",
+                mode_text(worst).c_str(), loaded, h.num_ctx - 1, upper, lower, fixed);
+    if (loaded < h.num_ctx - 1) h.env.fail("the other contexts ran out of work before the latency groups");
+  }
+  std::printf("latency: worst of 8 loaded 16-vector groups at Nr %d Nt %d 64QAM K %d: at most %ld cycles from "
+              "group issue to last LLR beat (from the last sample beat, an upper bound), at least %ld\n",
+              worst.nr, worst.nt, worst.k, worst_upper, worst_lower);
+  h.finish_clean(ctxs);
+  if (!ok) h.env.fail("a 16-vector group alone took more than 400 cycles from its last sample beat");
+  if (worst_upper > 400)
+    h.env.fail("a loaded 16-vector group in the worst mode took more than 400 cycles from its last sample beat");
 }
 
 void test_global_reset(Harness &h) {
@@ -529,34 +595,73 @@ void test_withhold(Harness &h) {
   h.setup(0, setup_of(big));
   h.env.wait_until([&] { return h.dec.granted(0) >= 16; }, 1000, "the first grant of context 0");
   h.dec.withhold[0] = true;
-  const std::vector<int> others = {1, 2};
-  for (int c : others) h.setup(c, setup_of(small));
+  auto times = VectorTimes::attach(h);
+  std::vector<int> others;
+  for (int c = 1; c < h.num_ctx; c++) {
+    CtxSetup s = setup_of(small);
+    s.ring_log2 = 5;
+    h.setup(c, s);
+    times->track(c, small.llrs_per_vector());
+    others.push_back(c);
+  }
 
-  for (int k = 0; k < 4; k++) h.send(0, 100, random_channel(h));
+  // More than its egress reserve and ceiling hold, so a group of context 0 stays blocked
+  const int ceiling = (64 - 3 * h.num_ctx) / 2;
+  const int fits = 16 * (3 + ceiling) * 32 / big.llrs_per_vector();
+  const int blocks0 = fits / 100 + 2;
+  for (int k = 0; k < blocks0; k++) h.send(0, 100, random_channel(h));
   h.env.wait_until([&] { return h.dec.beats[0] >= 16; }, 50000, "context 0 to use its 16 beats");
+  uint32_t written0 = 0;
+  for (int pass = 0;; pass++) {
+    h.env.run(2000);
+    const uint32_t n = read_ctx(h, 0, reg::kStatVec);
+    if (n == written0) break;
+    written0 = n;
+    if (pass == 50) h.env.fail("ctx=0: still detecting vectors with its credits withheld");
+  }
+  if (written0 >= uint32_t(100 * blocks0)) h.env.fail("ctx=0: every vector detected, so none is blocked");
+  h.info("context 0 stopped at " + std::to_string(written0) + " of " + std::to_string(100 * blocks0) +
+         " vectors with its credits withheld");
 
-  std::vector<std::pair<long, long>> done;
-  long vectors = 0;
-  h.sb.on_block_done = [&](const ExpectedBlock &b, long cycle) {
-    if (b.ctx == 0) return;
-    vectors += b.len;
-    done.push_back({cycle, vectors});
-  };
-  for (int k = 0; k < 8; k++)
+  // Every other context runs flat out at once, about 9000 vectors in all
+  const int blocks = std::max(3, 45 / int(others.size()));
+  for (int k = 0; k < blocks; k++)
     for (int c : others) h.send(c, 200, random_channel(h));
-  h.env.wait_until([&] { return h.sb.pending(1) + h.sb.pending(2) == 0; }, 200000, "the other contexts' blocks");
+  const long t0 = h.env.cycle();
+  h.env.wait_until([&] {
+    for (int c : others)
+      if (h.sb.pending(c) == 0) return true;
+    return false;
+  }, 400000, "the first of the other contexts to finish");
+  const long t1 = h.env.cycle() - 1000;
+  h.env.wait_until([&] {
+    for (int c : others)
+      if (h.sb.pending(c) != 0) return false;
+    return true;
+  }, 400000, "the other contexts' blocks");
   if (h.dec.beats[0] != 16) h.env.fail("ctx=0: beats beyond its withheld credit");
+  if (read_ctx(h, 0, reg::kStatVec) != written0) h.env.fail("ctx=0: detected more vectors while withheld");
 
-  const size_t first = 2, last = done.size() - 2;
+  // From the end of every other context's first block to the cut before the first one finished
+  long from = t0;
+  for (int c : others) from = std::max(from, times->cycles[c].size() < 200 ? t1 : times->cycles[c][199]);
+  std::vector<long> steady;
+  for (const auto &e : times->all)
+    if (e.first >= from && e.first <= t1) steady.push_back(e.first);
+  if (steady.size() < 1000) h.env.fail("too few vectors of the other contexts in the steady state");
   RateWindow w;
-  w.cycles = done[last].first - done[first].first;
-  w.vectors = done[last].second - done[first].second;
-  std::printf("withhold: other contexts at %.3f cycles per vector while context 0 is withheld\n",
-              w.cycles_per_vector());
+  w.cycles = steady.back() - steady.front();
+  w.vectors = long(steady.size()) - 1;
+  std::printf("withhold: %zu other contexts at %.3f cycles per vector over %ld vectors (from LLR vector completions) "
+              "while context 0 is withheld\n",
+              others.size(), w.cycles_per_vector(), w.vectors);
 
   h.dec.withhold[0] = false;
-  h.finish_clean({0, 1, 2});
-  if (w.cycles > 4 * w.vectors + 8)
+  std::vector<int> all = others;
+  all.insert(all.begin(), 0);
+  h.finish_clean(all);
+  // One group of slack for the vector completions at either end
+  if (w.cycles > 4 * w.vectors + 64)
     h.env.fail("the other contexts fell below one vector per 4 cycles while context 0 was withheld");
 }
 

@@ -413,7 +413,7 @@ void test_iso_qr_share(Harness &h) {
   for (int k = 0; k < alone_blocks; k++) h.send(flood, 1, random_channel(h, 5, 20));
   h.env.wait_until([&] { return h.sb.blocks_done[flood] >= 10; }, 100000, "the first one-vector blocks");
   qr->start();
-  h.env.wait_until([&] { return h.chan.queued(flood) < 10; }, 400000, "the flooding context alone");
+  h.env.wait_until([&] { return h.sb.pending(flood) < 10; }, 400000, "the flooding context alone");
   qr->running = false;
   const auto &sa = qr->samples[1];
   if (sa.size() < 2 * kWindow / 1024) h.env.fail("the flooding context ran alone for less than two windows");
@@ -425,19 +425,17 @@ void test_iso_qr_share(Harness &h) {
 
   // Both, the committed context at 25% of slots and QR time
   h.regs.write(reg::ctx(committed, reg::kRate), 64);
-  const int flood_blocks = h.num_ctx == 16 ? 700 : 500;
-  for (int k = 0; k < flood_blocks; k++) h.send(flood, 1, random_channel(h, 5, 20));
-  for (long sent = 0; sent < 96L * 60;) {
-    h.send(committed, 96, random_channel(h, 5, 20));
-    sent += 96;
-  }
+  for (int k = 0; k < 500; k++) h.send(flood, 1, random_channel(h, 5, 20));
+  for (int k = 0; k < 150; k++) h.send(committed, 96, random_channel(h, 5, 20));
   const long start_blocks = h.sb.blocks_done[committed];
   h.env.wait_until([&] { return h.sb.blocks_done[committed] >= start_blocks + 2; }, 100000,
                    "the committed context's first blocks");
   const long t0 = h.env.cycle();
   qr->start();
   vec->start();
-  const long t1 = wait_first_dry(h, {committed, flood}, 4000000);
+  h.env.wait_until([&] { return h.sb.pending(flood) < 10 || h.sb.pending(committed) < 5; }, 4000000,
+                   "the flooding or the committed context to run out of work");
+  const long t1 = h.env.cycle();
   qr->running = vec->running = false;
   h.finish_clean({committed, flood});
 
