@@ -437,6 +437,9 @@ void test_iso_qr_share(Harness &h) {
                    "the flooding or the committed context to run out of work");
   const long t1 = h.env.cycle();
   qr->running = vec->running = false;
+  h.info("qr_share: both contexts from cycle " + std::to_string(t0) + " to " + std::to_string(t1) + ", " +
+         std::to_string(h.sb.pending(flood)) + " one-vector and " + std::to_string(h.sb.pending(committed)) +
+         " committed blocks left");
   h.finish_clean({committed, flood});
 
   const size_t stride = kWindow / 1024;
