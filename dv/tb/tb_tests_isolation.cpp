@@ -61,8 +61,8 @@ class StatPoller {
   int outstanding_ = 0;
 };
 
-// Range of one context's slot share over the windows between register samples
-// taken `stride` samples apart, each share taken over the cycles actually elapsed
+// Range of one context's share over the windows between register samples about
+// 16,384 cycles apart, each share taken over the cycles actually elapsed
 struct ShareRange {
   double lo = 1e9;
   double hi = -1e9;
@@ -70,12 +70,15 @@ struct ShareRange {
   int windows = 0;
 };
 
-ShareRange stat_share(const std::vector<StatPoller::Sample> &s, size_t stride, long from, long to) {
+ShareRange stat_share(const std::vector<StatPoller::Sample> &s, long from, long to) {
   ShareRange r;
-  for (size_t k = 0; k + stride < s.size(); k++) {
-    if (s[k].cycle < from || s[k + stride].cycle > to) continue;
-    const double slots = double(s[k + stride].cycle - s[k].cycle) / 4.0;
-    const double share = double(uint32_t(s[k + stride].value - s[k].value)) / slots;
+  size_t j = 0;
+  for (size_t k = 0; k < s.size(); k++) {
+    while (j < s.size() && s[j].cycle - s[k].cycle < kWindow - 32) j++;
+    if (j == s.size()) break;
+    if (s[k].cycle < from || s[j].cycle > to || s[j].cycle - s[k].cycle > kWindow + 32) continue;
+    const double slots = double(s[j].cycle - s[k].cycle) / 4.0;
+    const double share = double(uint32_t(s[j].value - s[k].value)) / slots;
     if (share < r.lo) {
       r.lo = share;
       r.lo_cycle = s[k].cycle;
@@ -314,7 +317,7 @@ void fairness(Harness &h, bool aligned) {
   std::string detail;
   for (int i = 0; i < 4; i++) {
     const double target = weights[i] / 16.0;
-    const ShareRange rs = stat_share(stats->samples[i], kWindow / 1024, t0, t1);
+    const ShareRange rs = stat_share(stats->samples[i], t0, t1);
     const ShareRange rv = vector_share(times->cycles[i], t0, t1);
     if (rs.windows == 0 || rv.windows == 0) h.env.fail("no complete 16,384-cycle window in the steady state");
     const double dev = std::max({target - rs.lo, rs.hi - target, target - rv.lo, rv.hi - target});
@@ -373,7 +376,7 @@ void test_iso_committed(Harness &h) {
   stats->running = false;
   h.finish_clean(ctxs);
 
-  const ShareRange rs = stat_share(stats->samples[0], kWindow / 1024, t0, t1);
+  const ShareRange rs = stat_share(stats->samples[0], t0, t1);
   const ShareRange rv = vector_share(times->cycles[0], t0, t1);
   if (rs.windows == 0 || rv.windows == 0) h.env.fail("no complete 16,384-cycle window in the steady state");
   const long n0 = std::lower_bound(times->cycles[0].begin(), times->cycles[0].end(), t1) -
@@ -442,10 +445,9 @@ void test_iso_qr_share(Harness &h) {
          " committed blocks left");
   h.finish_clean({committed, flood});
 
-  const size_t stride = kWindow / 1024;
-  const ShareRange slots = stat_share(vec->samples[0], stride, t0, t1);
-  const ShareRange jobs_c = stat_share(qr->samples[0], stride, t0, t1);
-  const ShareRange jobs_f = stat_share(qr->samples[1], stride, t0, t1);
+  const ShareRange slots = stat_share(vec->samples[0], t0, t1);
+  const ShareRange jobs_c = stat_share(qr->samples[0], t0, t1);
+  const ShareRange jobs_f = stat_share(qr->samples[1], t0, t1);
   if (slots.windows == 0 || jobs_c.windows == 0) h.env.fail("no complete window with both contexts");
   const auto &sc = qr->samples[0];
   const auto &sf = qr->samples[1];
@@ -586,6 +588,82 @@ void test_iso_short_last(Harness &h) {
   h.finish_clean({c});
 }
 
+// EGR_RSV writes below the minimum of the mode in force or pending, or past the pool
+void test_iso_egr_rsv(Harness &h) {
+  constexpr uint32_t kRsvErr = 1u << 5;
+  h.start();
+  const int c = 0;
+  const uint32_t base = reg::ctx(c, 0);
+  const uint32_t old_value = h.regs.read(base + reg::kEgrRsv);
+  const uint32_t pools = h.regs.read(reg::kPools);
+  auto attempt = [&](uint32_t value, bool accept, const std::string &what) {
+    const uint32_t before = h.regs.read(base + reg::kEgrRsv);
+    h.regs.write(base + reg::kEgrRsv, value);
+    const uint32_t after = h.regs.read(base + reg::kEgrRsv);
+    const uint32_t event = h.regs.read(base + reg::kEvent) & kRsvErr;
+    std::printf("egr_rsv: %s: wrote %s over %s, reads %s, EVENT.RSV_ERR %d\n", what.c_str(), hex(value).c_str(),
+                hex(before).c_str(), hex(after).c_str(), event ? 1 : 0);
+    if (accept && (after != value || event)) h.env.fail("EGR_RSV write refused: " + what);
+    if (!accept && (after != before || !event)) h.env.fail("EGR_RSV write not refused with RSV_ERR: " + what);
+    if (event) h.regs.write(base + reg::kEvent, kRsvErr);
+  };
+
+  // Nt 8 64QAM in force while disabled needs 3 pages
+  const Mode heavy = make_mode(h.build.nr_max, h.build.nt_max, 2, h.build.k_max);
+  const int need = min_reserve(heavy);
+  h.regs.write(base + reg::kCfg, h.cfg_word(heavy));
+  h.regs.write(base + reg::kCfgCommit, 1);
+  h.expect_reg(base + reg::kCfgActive, h.cfg_word(heavy), "CFG_ACTIVE after a commit while disabled");
+  const uint32_t ceiling = old_value & 0xFF0000;
+  attempt(uint32_t(need - 1) | ceiling, false, "one page below the minimum of the mode in force");
+  attempt(ceiling, false, "no reserve at all");
+  attempt(uint32_t(need - 1), false, "below the minimum with a new ceiling of 0");
+  attempt(uint32_t(need + 1) | ceiling, true, "one page above the minimum");
+  attempt(uint32_t(need) | 0x20000, true, "the minimum with a ceiling of 2");
+
+  // A pending configuration counts too: a descriptor outstanding while disabled keeps a commit pending
+  const Mode light = make_mode(4, 2, 0, 4);
+  h.regs.write(base + reg::kCfg, h.cfg_word(light));
+  h.regs.write(base + reg::kCfgCommit, 1);
+  h.expect_reg(base + reg::kCfgActive, h.cfg_word(light), "CFG_ACTIVE after a commit of a light mode");
+  attempt(uint32_t(min_reserve(light)) | 0x20000, true, "the minimum of the light mode");
+  h.regs.write(base + reg::kRingProd, 1);
+  h.regs.write(base + reg::kCfg, h.cfg_word(heavy));
+  h.regs.write(base + reg::kCfgCommit, 1);
+  h.expect_reg(base + reg::kCfgStatus, 1 | 1u << 16, "CFG_STATUS with a descriptor outstanding while disabled");
+  // The commit itself needs the reserve; the light minimum must be below the heavy one for this step
+  if (min_reserve(light) < need) {
+    h.expect_reg(base + reg::kEvent, reg::kEvtCfgErr, "EVENT after a commit above the reserve");
+    h.regs.write(base + reg::kEvent, reg::kEvtCfgErr);
+    attempt(uint32_t(need) | 0x20000, true, "the minimum of the heavy mode");
+    h.regs.write(base + reg::kCfgCommit, 1);
+    h.expect_reg(base + reg::kCfgStatus, 1 | 1u << 16, "CFG_STATUS after the heavy commit");
+    attempt(uint32_t(min_reserve(light)) | 0x20000, false, "below the minimum of the pending mode");
+  }
+  h.regs.write(base + reg::kRingProd, 0);
+  h.regs.write(base + reg::kCfg, h.cfg_word(heavy));
+  h.regs.write(base + reg::kCfgCommit, 1);
+  h.expect_reg(base + reg::kCfgStatus, 0, "CFG_STATUS after a commit with nothing outstanding");
+
+  // The pool: every other context up to the pages that are left
+  int others = 0;
+  for (int o = 1; o < h.num_ctx; o++) others += int(h.regs.read(reg::ctx(o, reg::kEgrRsv)) & 0xFF);
+  const int room = 64 - others;
+  attempt(uint32_t(room + 1) | ceiling, false, "past the 64 pages of the pool");
+  attempt(uint32_t(room) | ceiling, true, "up to the 64 pages of the pool");
+  h.expect_reg(reg::kPools, pools & 0xFF, "POOLS with every page in a reserve");
+  attempt(uint32_t(need) | ceiling, true, "back to the minimum");
+
+  // A write while running is ignored without an event
+  h.setup(c, setup_of(heavy));
+  h.regs.write(base + reg::kEgrRsv, uint32_t(need + 1) | ceiling);
+  h.expect_reg(base + reg::kEgrRsv, uint32_t(need) | ceiling, "EGR_RSV written while running");
+  h.expect_reg(base + reg::kEvent, 0, "EVENT after an EGR_RSV write while running");
+  for (int k = 0; k < 3; k++) h.send(c, h.env.uniform(20, 60), random_channel(h));
+  h.finish_clean({c});
+  h.expect_reg(reg::kPools, (h.regs.read(reg::kPools) & 0xFF) | uint32_t(64 - others - need) << 16, "POOLS at the end");
+}
+
 TestRegistration r_mixed16("iso_mixed16", test_iso_mixed16);
 TestRegistration r_fairness("iso_fairness", test_iso_fairness);
 TestRegistration r_fairness_odd("iso_fairness_odd", test_iso_fairness_odd);
@@ -593,6 +671,7 @@ TestRegistration r_committed("iso_committed", test_iso_committed);
 TestRegistration r_qr_share("iso_qr_share", test_iso_qr_share);
 TestRegistration r_egress_align("iso_egress_align", test_iso_egress_align);
 TestRegistration r_short_last("iso_short_last", test_iso_short_last);
+TestRegistration r_egr_rsv("iso_egr_rsv", test_iso_egr_rsv);
 
 }  // namespace
 
