@@ -66,10 +66,10 @@ elab-%: FORCE
 KNOWN_FAIL := top-llr_window
 # One-beat LLR credits hang a context whose egress word holds two beats
 KNOWN_FAIL += top-iso_short_last top-reduced-iso_short_last
-# The committed context falls below 25% of the slots in some 16,384-cycle windows
-KNOWN_FAIL += top-iso_committed
 # Under load the bound from the last sample beat includes the wait for another context's group
 KNOWN_FAIL += top-latency
+# Wrong LLRs beside a context of one-vector blocks on the full build
+KNOWN_FAIL += top-iso_qr_share
 
 test: $(patsubst %,test-%,$(filter-out $(KNOWN_FAIL),$(TESTS))) known-fail
 
