@@ -67,7 +67,7 @@ KNOWN_FAIL := top-llr_window
 # One-beat LLR credits hang a context whose egress word holds two beats
 KNOWN_FAIL += top-iso_short_last top-reduced-iso_short_last
 # Under load the bound from the last sample beat includes the wait for another context's group
-KNOWN_FAIL += top-latency
+KNOWN_FAIL += top-iso_latency_loaded
 # Wrong LLRs beside a context of one-vector blocks on the full build
 KNOWN_FAIL += top-iso_qr_share
 

@@ -4,7 +4,7 @@
 TOP_TESTS += iso_egress_align iso_short_last
 TOP_TESTS_REDUCED += iso_egress_align iso_short_last
 
-ISO_MEASURE := iso_mixed16 iso_fairness iso_fairness_odd iso_committed iso_qr_share
+ISO_MEASURE := iso_mixed16 iso_fairness iso_fairness_odd iso_committed iso_qr_share iso_latency_loaded
 
 .PHONY: measure-isolation
 

@@ -364,7 +364,10 @@ GroupTimes latency_group(Harness &h, int len, long &qr_done) {
   return t;
 }
 
+// Run as iso_latency_loaded, the test goes on to measure under load, where the
+// bound from the last sample beat also holds the wait for another context's group
 void test_latency(Harness &h) {
+  const bool loaded = h.env.test() == "iso_latency_loaded";
   h.start();
   h.memory.latency_min = 10;
   h.memory.latency_max = 30;
@@ -397,6 +400,11 @@ void test_latency(Harness &h) {
               "to its last LLR beat accepted, over 4 groups\n",
               mode_text(worst).c_str(), worst_alone);
   if (worst_alone > 400) ok = false;
+  if (!loaded) {
+    h.finish_clean({0});
+    if (!ok) h.env.fail("a 16-vector group alone took more than 400 cycles from its last sample beat");
+    return;
+  }
 
   // Then with every other context loading the pipeline. Context 0 has a
   // committed share, so its group goes at the first pick after any group
@@ -409,15 +417,15 @@ void test_latency(Harness &h) {
     ctxs.push_back(c);
     for (int k = 0; k < 5; k++) h.send(c, 200, random_channel(h, 5, 20));
   }
-  // Vectors of the pipeline's fixed latency from issue to the egress write
+  // Cycles from issue to the egress write, fixed by the pipeline
   const int stage = h.build.num_ctx == 16 ? 16 : 15;
   const long fixed = 4 + 8 + long(h.build.levels()) * stage + 8;
   long worst_upper = 0, worst_lower = 0;
   h.env.wait_until([&] { return h.sb.blocks_done[1] >= 1; }, 100000, "the other contexts to start");
   for (int k = 0; k < 8; k++) {
     const GroupTimes t = latency_group(h, 16, qr_done);
-    int loaded = 0;
-    for (int c = 1; c < h.num_ctx; c++) loaded += h.chan.queued(c) > 0 || h.sb.pending(c) > 1;
+    int backlogged = 0;
+    for (int c = 1; c < h.num_ctx; c++) backlogged += h.chan.queued(c) > 0 || h.sb.pending(c) > 1;
     const long upper = t.last_out - t.last_in;
     const long lower = t.last_out - t.first_out + fixed;
     worst_upper = std::max(worst_upper, upper);
@@ -425,8 +433,8 @@ void test_latency(Harness &h) {
     std::printf("latency: %s, 16-vector group with %d of %d other contexts backlogged: at most %ld cycles from "
                 "group issue to its last LLR beat (measured from its last sample beat), at least %ld (from its "
                 "first LLR beat and the %ld-cycle fixed pipeline latency)\n",
-                mode_text(worst).c_str(), loaded, h.num_ctx - 1, upper, lower, fixed);
-    if (loaded < h.num_ctx - 1) h.env.fail("the other contexts ran out of work before the latency groups");
+                mode_text(worst).c_str(), backlogged, h.num_ctx - 1, upper, lower, fixed);
+    if (backlogged < h.num_ctx - 1) h.env.fail("the other contexts ran out of work before the latency groups");
   }
   std::printf("latency: worst of 8 loaded 16-vector groups at Nr %d Nt %d 64QAM K %d: at most %ld cycles from "
               "group issue to last LLR beat (from the last sample beat, an upper bound), at least %ld\n",

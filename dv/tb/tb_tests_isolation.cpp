@@ -672,6 +672,7 @@ TestRegistration r_qr_share("iso_qr_share", test_iso_qr_share);
 TestRegistration r_egress_align("iso_egress_align", test_iso_egress_align);
 TestRegistration r_short_last("iso_short_last", test_iso_short_last);
 TestRegistration r_egr_rsv("iso_egr_rsv", test_iso_egr_rsv);
+TestRegistration r_latency_loaded("iso_latency_loaded", [](Harness &h) { tests().at("latency")(h); });
 
 }  // namespace
 
