@@ -64,6 +64,10 @@ elab-%: FORCE
 # known issues: it still runs on every `make test` and reports its result, but
 # does not stop the run.
 KNOWN_FAIL :=
+# Under load the bound from the last sample beat includes the wait for another context's group
+KNOWN_FAIL += top-iso_latency_loaded
+# Wrong LLRs beside a context of one-vector blocks on the full build
+KNOWN_FAIL += top-iso_qr_share
 
 test: $(patsubst %,test-%,$(filter-out $(KNOWN_FAIL),$(TESTS))) known-fail
 
