@@ -171,6 +171,13 @@ Block &Harness::send(int ctx, int len, const Channel &ch) {
   b.h.assign(m.nr, std::vector<jmd::Cplx>(m.nt));
   for (auto &row : b.h)
     for (auto &e : row) e = jmd::Cplx{clip16(gauss(rng) * hscale), clip16(gauss(rng) * hscale)};
+  if (!ch.h.empty()) {
+    if (int(ch.h.size()) != m.nr || int(ch.h[0].size()) != m.nt)
+      env.fail("fixed channel is not " + std::to_string(m.nr) + " x " + std::to_string(m.nt));
+    b.h = ch.h;
+  }
+  if (!ch.y.empty() && int(ch.y.size()) != len)
+    env.fail("fixed samples for " + std::to_string(ch.y.size()) + " vectors in a block of " + std::to_string(len));
   const double sigma2 = m.nt * ch.h_rms * ch.h_rms / std::pow(10.0, ch.snr_db / 10.0);
   const double nv_true = std::min(sigma2 * 4194304.0, 4294967295.0);
   b.nv = ch.nv_override >= 0 ? uint32_t(ch.nv_override) : uint32_t(std::llround(nv_true));
@@ -209,10 +216,12 @@ Block &Harness::send(int ctx, int len, const Channel &ch) {
       for (int d = 0; d < 2; d++) {
         const int s = 2 * env.uniform(0, pam - 1) - (pam - 1);
         sym[2 * j + d] = s;
-        for (int t = 0; t < bits; t++) vb[j * 2 * bits + d * bits + t] = uint8_t(gray_bit(s, pam, bits, t));
+        if (ch.y.empty())
+          for (int t = 0; t < bits; t++) vb[j * 2 * bits + d * bits + t] = uint8_t(gray_bit(s, pam, bits, t));
       }
     std::vector<jmd::Cplx> y(16);
-    for (int i = 0; i < 16; i++) {
+    for (int i = 0; i < 16 && !ch.y.empty(); i++) y[i] = i < int(ch.y[v].size()) ? ch.y[v][i] : jmd::Cplx{};
+    for (int i = 0; i < 16 && ch.y.empty(); i++) {
       if (i >= m.nr) {
         y[i] = jmd::Cplx{int64_t(int16_t(rng())), int64_t(int16_t(rng()))};
         continue;

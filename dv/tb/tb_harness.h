@@ -24,6 +24,11 @@ struct Channel {
   double h_rms = 1.0;       // rms of an H entry, 1.0 being 2048 LSBs
   bool noiseless = false;   // no noise is added to the samples
   int nv_override = -1;     // noise variance written to memory instead of the true one
+  // Fixed channel [feed][stream] in place of a drawn one, when not empty
+  std::vector<std::vector<jmd::Cplx>> h;
+  // Fixed received vectors of NR_MAX feeds, one per vector of the block, when
+  // not empty. The transmitted bits of such a block are unknown and left 0.
+  std::vector<std::vector<jmd::Cplx>> y;
 };
 
 struct Block {

@@ -6,7 +6,7 @@
 namespace tb {
 
 Memory::Memory(Env &env, int num_ctx)
-    : limit(num_ctx, 2), max_ctx_outstanding(num_ctx, 0), error_cycle(num_ctx, -1), env_(env) {}
+    : limit(num_ctx, 2), hold(num_ctx, false), max_ctx_outstanding(num_ctx, 0), error_cycle(num_ctx, -1), env_(env) {}
 
 void Memory::write(uint64_t addr, const std::vector<uint8_t> &bytes) {
   for (size_t i = 0; i < bytes.size(); i++) {
@@ -36,19 +36,20 @@ int Memory::outstanding(int ctx) const {
 int Memory::pick() {
   std::vector<int> ready;
   const long now = env_.cycle();
+  auto due = [&](const Read &r) { return r.ready_cycle <= now && !hold[r.ctx]; };
   for (int i = 0; i < int(reads_.size()); i++)
-    if (reads_[i].ready_cycle <= now) ready.push_back(i);
+    if (due(reads_[i])) ready.push_back(i);
   if (ready.empty()) return -1;
   if (interleave) return ready[env_.uniform(0, int(ready.size()) - 1)];
 
   // Without interleaving a started burst runs to its end
   for (int i = 0; i < int(reads_.size()); i++)
-    if (reads_[i].next > 0) return reads_[i].ready_cycle <= now ? i : -1;
+    if (reads_[i].next > 0) return due(reads_[i]) ? i : -1;
   if (reorder) return ready[env_.uniform(0, int(ready.size()) - 1)];
   int oldest = 0;
   for (int i = 1; i < int(reads_.size()); i++)
     if (reads_[i].order < reads_[oldest].order) oldest = i;
-  return reads_[oldest].ready_cycle <= now ? oldest : -1;
+  return due(reads_[oldest]) ? oldest : -1;
 }
 
 void Memory::drive(Ports &p) {
@@ -167,7 +168,10 @@ void Memory::sample(const Ports &p) {
     beats++;
     last_rid_ = r.id;
     last_rid_open_ = r.next < r.beats;
-    if (r.next == r.beats) reads_.erase(reads_.begin() + current_);
+    if (r.next == r.beats) {
+      if (on_read_done) on_read_done(r.ctx, r.addr, 16 * uint64_t(r.beats), env_.cycle());
+      reads_.erase(reads_.begin() + current_);
+    }
     offered_ = false;
     env_.progress();
   }

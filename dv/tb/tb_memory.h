@@ -2,6 +2,7 @@
 #pragma once
 #include <array>
 #include <cstdint>
+#include <functional>
 #include <string>
 #include <unordered_map>
 #include <vector>
@@ -44,6 +45,8 @@ class Memory : public Agent {
   double rgap_p = 0.0;
   // AXI_LIMIT in force per context
   std::vector<int> limit;
+  // A held context's reads get no data until it is released
+  std::vector<bool> hold;
   // No read may be issued while set (after STATUS.QUIESCED was seen)
   bool quiesced = false;
 
@@ -57,6 +60,8 @@ class Memory : public Agent {
   int max_outstanding = 0;
   std::vector<int> max_ctx_outstanding;
   std::vector<long> error_cycle;  // last error beat per context, -1 if none
+  // The last beat of a read was accepted
+  std::function<void(int ctx, uint64_t addr, uint64_t bytes, long cycle)> on_read_done;
 
   void drive(Ports &ports) override;
   void sample(const Ports &ports) override;
