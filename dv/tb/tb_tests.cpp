@@ -710,7 +710,9 @@ void test_reconfig(Harness &h) {
   h.start();
   const jmd::Build &b = h.build;
   const Mode a = make_mode(4, 2, 0, 4);
-  h.setup(0, setup_of(a));
+  CtxSetup deep = setup_of(a);
+  deep.ring_log2 = 6;
+  h.setup(0, deep);
   h.setup(1, setup_of(make_mode(b.nr_max, 2, 1, 8)));
   for (int c : {0, 1}) h.send(c, 20, random_channel(h));
   h.wait_done(50000);
@@ -791,10 +793,57 @@ void test_reconfig(Harness &h) {
   if ((h.regs.read(b2 + reg::kEvent) & 0x18) != reg::kEvtCfgErr)
     h.env.fail("ctx=2: commit with a 1-page egress reserve not rejected");
   h.regs.write(b2 + reg::kEvent, 0x1F);
+  h.regs.write(b2 + reg::kEgrRsv, 3 | uint32_t(64 - 3 * b.num_ctx) / 2 << 16);
 
-  h.send(0, 20, random_channel(h));
+  // Mid-stream commits on context 0 while the others run, each bound to a descriptor
+  // posted behind blocks of the previous configurations
+  std::vector<int> ctxs = {0, 1};
+  for (int c = 2; c < std::min(h.num_ctx, 4); c++) {
+    h.setup(c, setup_of(random_mode(h)));
+    ctxs.push_back(c);
+  }
+  for (int k = 0; k < 8; k++)
+    for (int c : ctxs)
+      if (c != 0) h.send(c, h.env.uniform(30, 80), random_channel(h));
+  std::vector<uint64_t> bound;  // configuration of each block of context 0 from here on
+  const long done_before = h.sb.blocks_done[0] + long(h.sb.pending(0));
+  size_t most_configs = 0;
+  long most_blocks = 0;
+  auto outstanding = [&] {
+    const long first = h.sb.blocks_done[0] - done_before;
+    std::vector<uint64_t> live(bound.begin() + std::max(0L, first), bound.end());
+    most_blocks = std::max(most_blocks, long(live.size()));
+    std::sort(live.begin(), live.end());
+    most_configs = std::max(most_configs, size_t(std::unique(live.begin(), live.end()) - live.begin()));
+  };
+  Mode last = a;
+  const int commits = 10;
+  for (int round = 0; round < commits; round++) {
+    wait_pending_clear(h, 0);
+    if (round > 0) {
+      h.expect_reg(base + reg::kCfgActive, h.cfg_word(last), "CFG_ACTIVE once the committed descriptor was read");
+      h.expect_reg(base + reg::kCfgActClamp, uint32_t(last.clamp), "CFG_ACT_CLMP once the committed descriptor was read");
+    }
+    outstanding();
+    last = random_mode(h);
+    if (h.commit(0, last)) h.env.fail("ctx=0: mid-stream commit of " + mode_text(last) + " rejected");
+    if (round % 3 == 1) {
+      last = random_mode(h);
+      if (h.commit(0, last)) h.env.fail("ctx=0: replacing mid-stream commit of " + mode_text(last) + " rejected");
+    }
+    h.expect_reg(base + reg::kCfgStatus, 1 | uint32_t(h.est.prod(0)) << 16, "CFG_STATUS after a mid-stream commit");
+    const int blocks = h.env.uniform(2, 6);
+    for (int k = 0; k < blocks; k++) {
+      h.send(0, h.env.uniform(4, 40), random_channel(h));
+      bound.push_back(h.cfg_word(last) | uint64_t(last.clamp) << 32);
+    }
+    outstanding();
+  }
+  h.info("reconfig: " + std::to_string(commits) + " commits on context 0 beside " + std::to_string(ctxs.size() - 1) +
+         " running contexts, at most " + std::to_string(most_configs) + " configurations among " +
+         std::to_string(most_blocks) + " blocks of context 0 outstanding at once, ring of 64");
   h.send(1, 20, random_channel(h));
-  h.finish_clean({0, 1});
+  h.finish_clean(ctxs);
 }
 
 void test_protocol(Harness &h) {
