@@ -76,6 +76,77 @@ struct SearchStats {
   std::vector<long> sat_kept;   // per real row: kept survivors with a saturated metric
 };
 
+struct Child {
+  int64_t metric;
+  int parent;
+  int rank;
+  int sym;
+};
+
+// Children of every valid parent at one real row, in parent and Schnorr-Euchner order
+std::vector<Child> make_children(const jmd::Build &b, const Mode &m, int row, const std::vector<int64_t> &z,
+                                 const std::vector<int64_t> &urow, const std::vector<jmd::Survivor> &list,
+                                 bool unsaturated = false) {
+  const int pam = m.pam();
+  const int per_parent = std::min(m.k, pam);
+  const int64_t rd = urow[row];
+  std::vector<Child> cand;
+  for (int p = 0; p < int(list.size()); p++) {
+    if (!list[p].valid) continue;
+    int64_t acc = z[row];
+    for (int j = row + 1; j < b.levels(); j++) acc -= urow[j] * list[p].sym[j];
+    const int64_t bres = sat(acc, 18);
+    int count = 0;
+    for (int t = -(pam / 2 - 1); t <= pam / 2 - 1; t++)
+      if (bres >= 2 * t * rd) count++;
+    const int c0 = 2 * count - (pam - 1);
+    const int dir = bres >= c0 * rd ? 1 : -1;
+    std::vector<int> order{c0};
+    for (int d = 1; int(order.size()) < per_parent && d < pam; d++)
+      for (int side : {dir, -dir}) {
+        const int s = c0 + 2 * d * side;
+        if (s >= -(pam - 1) && s <= pam - 1 && int(order.size()) < per_parent) order.push_back(s);
+      }
+    for (int r = 0; r < int(order.size()); r++) {
+      const int64_t e = bres - order[r] * rd;
+      if (unsaturated) {
+        cand.push_back(Child{list[p].metric + rnd(e * e, 6), p, r, order[r]});
+        continue;
+      }
+      const int64_t inc = satu(rnd(e * e, 6), 22);
+      cand.push_back(Child{satu(list[p].metric + inc, 22), p, r, order[r]});
+    }
+  }
+  return cand;
+}
+
+// Orders of equal metrics: the specified key, and two wrong ones the ties test must tell apart
+enum class TieKey { parent_then_child, child_then_parent, last_parent_first };
+
+std::vector<jmd::Survivor> search_keyed(const jmd::Build &b, const Mode &m, const jmd::QrResult &qr,
+                                        const std::vector<int64_t> &z, TieKey key, bool unsaturated = false) {
+  std::vector<jmd::Survivor> list = jmd::root_list(b);
+  for (int row = 2 * m.nt - 1; row >= 0; row--) {
+    std::vector<Child> cand = make_children(b, m, row, z, qr.u[row], list, unsaturated);
+    std::sort(cand.begin(), cand.end(), [key](const Child &x, const Child &y) {
+      if (x.metric != y.metric) return x.metric < y.metric;
+      if (key == TieKey::child_then_parent && x.rank != y.rank) return x.rank < y.rank;
+      if (x.parent != y.parent) return key == TieKey::last_parent_first ? x.parent > y.parent : x.parent < y.parent;
+      return x.rank < y.rank;
+    });
+    std::vector<jmd::Survivor> next(b.k_max);
+    for (auto &s : next) s.sym.assign(b.levels(), 0);
+    for (int n = 0; n < std::min<int>(m.k, int(cand.size())); n++) {
+      next[n].valid = true;
+      next[n].metric = cand[n].metric;
+      next[n].sym = list[cand[n].parent].sym;
+      next[n].sym[row] = cand[n].sym;
+    }
+    list = std::move(next);
+  }
+  return list;
+}
+
 // Repeats the child generation of every level step with the key of the specification,
 // counts the ties and saturated metrics, and checks the replay against jmd::level_step.
 void replay_search(Harness &h, const Mode &m, const jmd::QrResult &qr, const std::vector<int64_t> &z,
@@ -86,45 +157,16 @@ void replay_search(Harness &h, const Mode &m, const jmd::QrResult &qr, const std
     st.sat_onset.assign(levels, 0);
     st.sat_kept.assign(levels, 0);
   }
-  const int pam = m.pam();
-  const int per_parent = std::min(m.k, pam);
   std::vector<jmd::Survivor> list = jmd::root_list(b);
   st.vectors++;
 
   for (int row = 2 * m.nt - 1; row >= 0; row--) {
-    struct Child {
-      int64_t metric;
-      int parent;
-      int rank;
-    };
-    std::vector<Child> cand;
     const std::vector<int64_t> &urow = qr.u[row];
-    const int64_t rd = urow[row];
-    for (int p = 0; p < int(list.size()); p++) {
-      if (!list[p].valid) continue;
-      int64_t acc = z[row];
-      for (int j = row + 1; j < levels; j++) acc -= urow[j] * list[p].sym[j];
-      const int64_t bres = sat(acc, 18);
-      int count = 0;
-      for (int t = -(pam / 2 - 1); t <= pam / 2 - 1; t++)
-        if (bres >= 2 * t * rd) count++;
-      const int c0 = 2 * count - (pam - 1);
-      const int dir = bres >= c0 * rd ? 1 : -1;
-      std::vector<int> order{c0};
-      for (int d = 1; int(order.size()) < per_parent && d < pam; d++)
-        for (int side : {dir, -dir}) {
-          const int s = c0 + 2 * d * side;
-          if (s >= -(pam - 1) && s <= pam - 1 && int(order.size()) < per_parent) order.push_back(s);
-        }
-      for (int r = 0; r < int(order.size()); r++) {
-        const int64_t e = bres - order[r] * rd;
-        const int64_t inc = satu(rnd(e * e, 6), 22);
-        const int64_t metric = satu(list[p].metric + inc, 22);
-        if (list[p].metric == kMetricSat && metric != kMetricSat)
-          h.env.fail("replay: a child of a saturated parent left saturation");
-        if (metric == kMetricSat) st.sat_children++;
-        cand.push_back(Child{metric, p, r});
-      }
+    std::vector<Child> cand = make_children(b, m, row, z, urow, list);
+    for (const Child &c : cand) {
+      if (list[c.parent].metric == kMetricSat && c.metric != kMetricSat)
+        h.env.fail("replay: a child of a saturated parent left saturation");
+      if (c.metric == kMetricSat) st.sat_children++;
     }
     std::sort(cand.begin(), cand.end(), [](const Child &x, const Child &y) {
       if (x.metric != y.metric) return x.metric < y.metric;
@@ -151,7 +193,7 @@ void replay_search(Harness &h, const Mode &m, const jmd::QrResult &qr, const std
     std::vector<jmd::Survivor> next = jmd::level_step(b, m, row, z, urow, list);
     const int keep = std::min<int>(m.k, int(cand.size()));
     for (int n = 0; n < keep; n++) {
-      if (!next[n].valid || next[n].metric != cand[n].metric)
+      if (!next[n].valid || next[n].metric != cand[n].metric || next[n].sym[row] != cand[n].sym)
         h.env.fail("replay of row " + std::to_string(row) + " disagrees with jmd::level_step at rank " +
                    std::to_string(n));
       if (cand[n].metric == kMetricSat) {
@@ -355,6 +397,7 @@ void test_corner_ties(Harness &h) {
   const jmd::Build &b = h.build;
   ModeSlots slots(h);
   std::map<int, SearchStats> by_k;
+  std::map<int, std::pair<long, long>> wrong_key;  // vectors whose LLRs another tie order would change
   long exact = 0, targets = 0;
   for (int k : k_values(b))
     for (int mod = 0; mod < 3; mod++) {
@@ -397,7 +440,13 @@ void test_corner_ties(Harness &h) {
         Block &bk = h.send(c, len, ch);
         for (int v = 0; v < len; v++) {
           const std::vector<Cplx> y(bk.y[v].begin(), bk.y[v].begin() + b.nr_max);
-          replay_search(h, m, bk.qr, jmd::rotate(b, bk.qr, y), by_k[k]);
+          const std::vector<int64_t> z = jmd::rotate(b, bk.qr, y);
+          replay_search(h, m, bk.qr, z, by_k[k]);
+          const std::vector<int8_t> llr = jmd::detect(b, m, bk.qr, y);
+          if (jmd::soft(b, m, bk.qr, search_keyed(b, m, bk.qr, z, TieKey::parent_then_child)) != llr)
+            h.env.fail("replay with the specified key disagrees with the model's LLRs");
+          wrong_key[k].first += jmd::soft(b, m, bk.qr, search_keyed(b, m, bk.qr, z, TieKey::child_then_parent)) != llr;
+          wrong_key[k].second += jmd::soft(b, m, bk.qr, search_keyed(b, m, bk.qr, z, TieKey::last_parent_first)) != llr;
         }
       }
     }
@@ -407,11 +456,17 @@ void test_corner_ties(Harness &h) {
   std::string missing;
   for (const auto &[k, st] : by_k) {
     std::printf("ties: K %d: %ld vectors, %ld sibling ties, %ld ties across parents, %ld levels with a tie at the "
-                "K cut, %ld vectors whose decision was a tie\n",
-                k, st.vectors, st.sibling_ties, st.cross_ties, st.cut_ties, st.head_ties);
-    if (st.sibling_ties == 0 || st.cross_ties == 0 || st.cut_ties == 0) missing += " K " + std::to_string(k);
+                "K cut, %ld vectors whose decision was a tie; the LLRs of %ld vectors change with child rank "
+                "compared first, of %ld with the last parent first\n",
+                k, st.vectors, st.sibling_ties, st.cross_ties, st.cut_ties, st.head_ties, wrong_key[k].first,
+                wrong_key[k].second);
+    if (st.sibling_ties == 0 || st.cross_ties == 0 || st.cut_ties == 0 || wrong_key[k].first == 0 ||
+        wrong_key[k].second == 0)
+      missing += " K " + std::to_string(k);
   }
-  if (!missing.empty()) h.env.fail("the stimulus made no sibling, cross-parent or cut ties at" + missing);
+  if (!missing.empty())
+    h.env.fail("the stimulus made no sibling, cross-parent or cut ties, or none that a wrong tie order would show, at" +
+               missing);
 }
 
 // ---------------------------------------------------------------------------
@@ -428,6 +483,7 @@ void test_corner_saturation(Harness &h) {
   ModeSlots slots(h);
   SearchStats st;
   long llr_clamp = 0, llr_limited = 0, llr_zero_sat = 0, llr_sat_counter = 0, llr_total = 0;
+  long changed_unsaturated = 0;  // vectors whose LLRs would differ with unbounded metrics
   std::normal_distribution<double> gauss(0.0, 1.0);
   for (const Mode &m : modes) {
     h.info("saturation: " + mode_text(m));
@@ -454,6 +510,7 @@ void test_corner_saturation(Harness &h) {
         replay_search(h, m, bk.qr, z, st);
         const std::vector<jmd::Survivor> list = jmd::search(b, m, bk.qr, z);
         const std::vector<int8_t> llr = jmd::soft(b, m, bk.qr, list);
+        changed_unsaturated += jmd::soft(b, m, bk.qr, search_keyed(b, m, bk.qr, z, TieKey::parent_then_child, true)) != llr;
         // Classify each bit by its counter-hypothesis
         for (int level = 0; level < 2 * m.nt; level++)
           for (int t = 0; t < bits; t++) {
@@ -498,7 +555,9 @@ void test_corner_saturation(Harness &h) {
   std::printf("saturation: %ld LLRs: %ld at CLAMP without a counter-hypothesis, %ld limited to 127, %ld against a "
               "saturated counter-hypothesis, %ld zero with both metrics saturated\n",
               llr_total, llr_clamp, llr_limited, llr_sat_counter, llr_zero_sat);
+  std::printf("saturation: the LLRs of %ld vectors would differ with unbounded metrics\n", changed_unsaturated);
   if (onset_levels < 2) h.env.fail("metrics saturated at fewer than two levels");
+  if (changed_unsaturated == 0) h.env.fail("no vector's LLRs depend on the saturation");
   if (llr_clamp == 0 || llr_limited == 0 || llr_sat_counter == 0 || llr_zero_sat == 0)
     h.env.fail("the stimulus missed one of the LLR clamp cases");
 }
