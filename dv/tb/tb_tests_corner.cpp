@@ -1,4 +1,4 @@
-// Corner-case tests of jmd_top: singular channels, metric ties and saturation, every mode, resets
+// Corner-case tests of jmd_top
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
@@ -671,7 +671,8 @@ void test_corner_reset_stages(Harness &h) {
   bool hit = false;
   for (int attempt = 0; attempt < 3 && !hit; attempt++) {
     qr_count = read_ctx(h, victim, reg::kStatQr);
-    const long first_read = stage_block(16).id >= 0 ? read_done : -1;
+    stage_block(16);
+    const long first_read = read_done;
     stage_block(16);
     h.reset_ctx(victim, true);
     hit = read_ctx(h, victim, reg::kStatQr) == qr_count;
@@ -724,11 +725,9 @@ void test_corner_reset_stages(Harness &h) {
   restart_victim("with LLR beats half sent");
 
   feeding = false;
-  h.finish_clean([&] {
-    std::vector<int> all = others;
-    all.push_back(victim);
-    return all;
-  }());
+  std::vector<int> all = others;
+  all.push_back(victim);
+  h.finish_clean(all);
   long other_vectors = 0;
   for (int c : others) other_vectors += h.sb.vectors_done[c];
   h.info("reset stages: the other contexts delivered " + std::to_string(other_vectors) + " vectors in " +
