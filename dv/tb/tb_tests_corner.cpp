@@ -612,6 +612,8 @@ void test_corner_reset_stages(Harness &h) {
   const Mode big = make_mode(b.nr_max, b.nt_max, 2, b.k_max, 20, 127);
   CtxSetup vs = setup_of(big);
   vs.weight = 16;
+  // Without shared pages every credit message after the reserve is a page read out by issue
+  vs.smp_ceil = 0;
   h.setup(victim, vs);
   std::vector<int> others;
   for (int c = 1; c < std::min(h.num_ctx, 4); c++) {
@@ -635,10 +637,6 @@ void test_corner_reset_stages(Harness &h) {
     if (ctx == victim && addr + bytes == read_end) read_done = cycle;
   };
   long trigger = -1;
-  long trigger_block = -1;
-  h.chan.on_sent = [&](const SampleVector &v, long cycle) {
-    if (v.block == trigger_block && v.index == 15) trigger = cycle;
-  };
   auto restart_victim = [&](const std::string &stage) {
     h.chan.hold[victim] = false;
     clear_stats(h, victim);
@@ -652,8 +650,6 @@ void test_corner_reset_stages(Harness &h) {
     Block &bk = h.send(victim, len, random_channel(h, 10, 25));
     read_end = channel_end(bk);
     read_done = -1;
-    trigger = -1;
-    trigger_block = bk.id;
     h.env.wait_until([&] { return read_done >= 0; }, 50000, "the channel read of the victim's block");
     return bk;
   };
@@ -683,21 +679,25 @@ void test_corner_reset_stages(Harness &h) {
   }
   if (!hit) h.env.fail("STAT_QR counted the victim's QR job in 3 resets that landed as the next channel arrived");
 
-  // Between issue and the last level: the time from the 16th vector to the first LLR beat is measured, then halved
+  // Between issue and the last level. A page goes back as a credit once its vectors are read out at
+  // issue, so the first credit message marks the first group issued. The time from there to the
+  // first LLR beat is measured, then the reset lands half way.
   auto group_prep = [&](int len) {
     const uint32_t q = read_ctx(h, victim, reg::kStatQr);
     stage_block(len);
     wait_stat_change(h, victim, reg::kStatQr, q, 20000, "STAT_QR");
     h.env.wait_until([&] { return h.chan.credits(victim) >= 16; }, 20000, "sample credits of the victim");
+    const long granted = h.chan.credit_total[victim];
     h.chan.hold[victim] = false;
-    h.env.wait_until([&] { return trigger >= 0; }, 20000, "the 16th vector of the victim");
+    h.env.wait_until([&] { return h.chan.credit_total[victim] > granted; }, 20000, "the victim's first page read out");
+    trigger = h.env.cycle();
   };
   long beats = h.sb.beats[victim];
   group_prep(64);
   h.env.wait_until([&] { return h.sb.beats[victim] > beats; }, 20000, "the victim's first LLR beat");
   const long flight = h.env.cycle() - trigger;
   h.env.wait_until([&] { return h.sb.pending(victim) == 0; }, 100000, "the calibration block");
-  h.info("reset stages: " + std::to_string(flight) + " cycles from the 16th vector accepted to the first LLR beat");
+  h.info("reset stages: " + std::to_string(flight) + " cycles from the first page read out to the first LLR beat");
   hit = false;
   for (int attempt = 0; attempt < 3 && !hit; attempt++) {
     beats = h.sb.beats[victim];
@@ -705,7 +705,7 @@ void test_corner_reset_stages(Harness &h) {
     h.env.run(flight / 2);
     hit = h.sb.beats[victim] == beats;
     h.reset_ctx(victim, true);
-    h.info(std::string("reset stages: reset ") + std::to_string(flight / 2) + " cycles after the 16th vector, " +
+    h.info(std::string("reset stages: reset ") + std::to_string(flight / 2) + " cycles after the first page was read out, " +
            (hit ? "before any LLR beat of the block" : "after the first LLR beat, so again"));
     restart_victim("between issue and the last level");
   }
