@@ -937,12 +937,25 @@ void test_corner_reset_access(Harness &h) {
   for (const auto &[at, value] : event_at) seen += " EVENT.RESET_DONE " + std::to_string(value != 0) + " at " + std::to_string(at) + ",";
   for (const auto &[at, value] : irq_status_at) seen += " IRQ_STATUS " + std::to_string(value) + " at " + std::to_string(at) + ",";
   h.info("reset access: read relative to the first cycle with o_irq high:" + seen);
-  std::string late;
-  if (!event_at[first_disabled]) late += " EVENT.RESET_DONE";
-  if (!irq_status_at[first_disabled]) late += " IRQ_STATUS";
-  if (first_disabled < 0) late += " o_irq";
-  if (!late.empty())
-    deviations.push_back("in the first cycle in which CTX_STATE reads DISABLED after a reset, not yet set:" + late);
+  // EVENT.RESET_DONE and IRQ_STATUS are set with DISABLED, and o_irq is high with IRQ_STATUS
+  constexpr int kEventLag = 0;
+  constexpr int kIrqLag = 0;
+  auto first_set = [](const std::map<int, uint32_t> &at) {
+    for (const auto &[offset, value] : at)
+      if (value) return offset;
+    return 0;
+  };
+  const int event_first = first_set(event_at);
+  const int irq_status_first = first_set(irq_status_at);
+  if (event_first != first_disabled + kEventLag)
+    deviations.push_back("EVENT.RESET_DONE set " + std::to_string(event_first - first_disabled) +
+                         " cycles after CTX_STATE first read DISABLED, expected " + std::to_string(kEventLag));
+  if (irq_status_first != event_first)
+    deviations.push_back("IRQ_STATUS set " + std::to_string(irq_status_first - event_first) +
+                         " cycles after EVENT.RESET_DONE, expected 0");
+  if (irq_status_first + kIrqLag != 0)
+    deviations.push_back("o_irq rose " + std::to_string(-irq_status_first) + " cycles after IRQ_STATUS was set, expected " +
+                         std::to_string(kIrqLag));
 
   // Global reset in mid-traffic, after quiescing the read master
   for (int k = 0; k < 3; k++)
