@@ -898,7 +898,7 @@ void test_corner_reset_access(Harness &h) {
           h.env.fail(ctx_name(victim) + ": CTX_STATE " + std::to_string(state) + " read at the end of a reset");
         const uint32_t want = state == reg::kDisabled ? reg::kRunning : reg::kDisabled;
         if (now_state != want)
-          deviations.push_back("CTX_STATE " + std::to_string(now_state) + " after ENABLE written " + std::to_string(-offset) +
+          deviations.push_back("CTX_STATE " + std::to_string(now_state) + " after ENABLE accepted " + std::to_string(-offset) +
                                " cycles before o_irq rose, in a cycle that read CTX_STATE " + std::to_string(state) +
                                ", expected " + std::to_string(want));
         // Walk back until the state still reads RESETTING
@@ -929,33 +929,37 @@ void test_corner_reset_access(Harness &h) {
   }
 
   if (first_disabled > 0) h.env.fail("the rounds did not reach a cycle in which CTX_STATE still read RESETTING");
-  h.info("reset access: CTX_STATE reads DISABLED from " + std::to_string(first_disabled) +
-         " cycles relative to the first cycle with o_irq high. In that cycle ENABLE, a dropped probe vector and an LLR "
-         "credit were taken as specified. EVENT.RESET_DONE read " + std::to_string(event_at[first_disabled] != 0) +
-         ", IRQ_STATUS bit " + std::to_string(irq_status_at[first_disabled]) + ", o_irq " + std::to_string(first_disabled >= 0));
+  h.info("reset access: a read accepted " + std::to_string(first_disabled) +
+         " cycles from the first cycle with o_irq high is the first to return DISABLED. The ENABLE, probe vector and "
+         "LLR credit accepted with it were taken as specified.");
   std::string seen;
   for (const auto &[at, value] : event_at) seen += " EVENT.RESET_DONE " + std::to_string(value != 0) + " at " + std::to_string(at) + ",";
   for (const auto &[at, value] : irq_status_at) seen += " IRQ_STATUS " + std::to_string(value) + " at " + std::to_string(at) + ",";
   h.info("reset access: read relative to the first cycle with o_irq high:" + seen);
-  // EVENT.RESET_DONE and IRQ_STATUS are set with DISABLED, and o_irq is high with IRQ_STATUS
-  constexpr int kEventLag = 0;
-  constexpr int kIrqLag = 0;
+  // A read shows the registers of the cycle after its address is accepted, so each offset above moves
+  // by one to the cycle it shows. RESET_DONE is set one cycle after CTX_STATE first shows DISABLED,
+  // IRQ_STATUS follows EVENT in the same cycle, and o_irq is high in the cycles IRQ_STATUS is nonzero.
+  constexpr int kReadShows = 1;
+  constexpr int kEventAfterState = 1;
   auto first_set = [](const std::map<int, uint32_t> &at) {
     for (const auto &[offset, value] : at)
       if (value) return offset;
     return 0;
   };
-  const int event_first = first_set(event_at);
-  const int irq_status_first = first_set(irq_status_at);
-  if (event_first != first_disabled + kEventLag)
-    deviations.push_back("EVENT.RESET_DONE set " + std::to_string(event_first - first_disabled) +
-                         " cycles after CTX_STATE first read DISABLED, expected " + std::to_string(kEventLag));
-  if (irq_status_first != event_first)
-    deviations.push_back("IRQ_STATUS set " + std::to_string(irq_status_first - event_first) +
+  const int disabled_cycle = first_disabled + kReadShows;
+  const int event_cycle = first_set(event_at) + kReadShows;
+  const int irq_status_cycle = first_set(irq_status_at) + kReadShows;
+  h.info("reset access: relative to the first cycle with o_irq high, CTX_STATE shows DISABLED from " +
+         std::to_string(disabled_cycle) + ", EVENT.RESET_DONE from " + std::to_string(event_cycle) + " and IRQ_STATUS from " +
+         std::to_string(irq_status_cycle));
+  if (event_cycle != disabled_cycle + kEventAfterState)
+    deviations.push_back("EVENT.RESET_DONE set " + std::to_string(event_cycle - disabled_cycle) +
+                         " cycles after CTX_STATE first showed DISABLED, expected " + std::to_string(kEventAfterState));
+  if (irq_status_cycle != event_cycle)
+    deviations.push_back("IRQ_STATUS set " + std::to_string(irq_status_cycle - event_cycle) +
                          " cycles after EVENT.RESET_DONE, expected 0");
-  if (irq_status_first + kIrqLag != 0)
-    deviations.push_back("o_irq rose " + std::to_string(-irq_status_first) + " cycles after IRQ_STATUS was set, expected " +
-                         std::to_string(kIrqLag));
+  if (irq_status_cycle != 0)
+    deviations.push_back("o_irq rose " + std::to_string(-irq_status_cycle) + " cycles after IRQ_STATUS was set, expected 0");
 
   // Global reset in mid-traffic, after quiescing the read master
   for (int k = 0; k < 3; k++)
