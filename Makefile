@@ -64,9 +64,8 @@ elab-%: FORCE
 # known issues: it still runs on every `make test` and reports its result, but
 # does not stop the run.
 KNOWN_FAIL := top-llr_window
-# corner_reset_access: at the end of a context reset, EVENT.RESET_DONE and o_irq
-# follow CTX_STATE by one and two cycles, and an ENABLE written in the last
-# RESETTING cycle takes effect.
+# corner_reset_access: an ENABLE written in the last RESETTING cycle of a context
+# reset takes effect.
 KNOWN_FAIL += top-corner_reset_access top-reduced-corner_reset_access
 
 test: $(patsubst %,test-%,$(filter-out $(KNOWN_FAIL),$(TESTS))) known-fail
