@@ -115,7 +115,7 @@ accuracy: $(BUILD)/model/accuracy FORCE
 # Deliberate one-line test bugs, each applied to a copy of the tree
 mutants: FORCE
 	@$(call require,python3)
-	python3 dv/mutants/mutants.py run --build $(abspath $(BUILD))
+	python3 dv/mutants/mutants.py run --build $(abspath $(BUILD)) $(if $(filter-out default file,$(origin JOBS)),--jobs $(JOBS))
 
 # Same testbench with the RAM wrappers mapped onto the macro models
 test-common-macro: FORCE

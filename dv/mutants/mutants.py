@@ -1,17 +1,23 @@
 #!/usr/bin/env python3
-"""Draw and run the one-line RTL mutants listed in dv/mutants/mutants.tsv."""
+"""Draw and run the deliberate one-line RTL test bugs of dv/mutants/mutants.tsv."""
 
 import argparse
 import csv
+import glob
 import hashlib
 import os
 import re
 import shutil
 import subprocess
 import sys
+import threading
+import time
 
 TABLE = "dv/mutants/mutants.tsv"
-FIELDS = ["id", "file", "line", "kind", "operator", "old", "new", "test", "waiver"]
+HEADER = ("# Deliberate test bugs, not design changes. Each row is applied to a copy of the tree\n"
+          "# by dv/mutants/mutants.py and run against its test. The product never contains them.\n")
+FIELDS = ["id", "file", "line", "kind", "operator", "old", "new", "test", "result", "killed_by",
+          "waiver"]
 
 # Units whose lines count as control logic; the rest is datapath
 CONTROL = {
@@ -55,6 +61,19 @@ OPERATORS = [
 SKIP = re.compile(r"^\s*(?://|input|output|logic|localparam|parameter|typedef|import|module|end|`|for\s*\()"
                   r"|i_rst_n|_W\s*!=|%")
 
+# How a failing simulation was stopped, tried on each log line in order
+ASSERTION = re.compile(r"Assertion failed|'assert' failed")
+WATCHDOG = re.compile(r"time-out|timeout|timed out|watchdog", re.IGNORECASE)
+FAILURE = re.compile(r"FAIL|\bERROR\b")
+
+# Compiler levels of the mutant and reference builds. The top-level harness
+# uses the same ones: the model builds in about half the time of -Os and runs
+# as fast.
+OPT = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+
+# Parts of a Verilator build that do not depend on the RTL
+RUNTIME = ("verilated*.o", "verilated*.d")
+
 
 def candidates(path):
     """Lines of logic in one RTL file, up to its assertion section."""
@@ -77,23 +96,35 @@ def mutate(text):
     return None, None
 
 
-def shuf(lines, count, seed):
+def shuf(lines, count, seed, scratch):
     # shuf reads its randomness from a file, so a hash chain of the seed makes the draw repeatable
     block = hashlib.sha256(seed.encode()).digest()
-    with open("/tmp/jmd_mutant_seed", "wb") as handle:
+    source = os.path.join(scratch, "shuf_seed")
+    with open(source, "wb") as handle:
         for _ in range(2048):
             block = hashlib.sha256(block).digest()
             handle.write(block)
-    out = subprocess.run(["shuf", "-n", str(count), "--random-source=/tmp/jmd_mutant_seed"],
+    out = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
                          input="\n".join(lines), capture_output=True, text=True, check=True).stdout
     return out.splitlines()
 
 
 def read_table():
-    if not os.path.exists(TABLE):
-        return []
     with open(TABLE) as handle:
-        return list(csv.DictReader((l for l in handle if not l.startswith("#")), delimiter="\t"))
+        rows = list(csv.DictReader((l for l in handle if not l.startswith("#")), delimiter="\t"))
+    for row in rows:
+        for field in FIELDS:
+            row[field] = row.get(field) or ""
+    return rows
+
+
+def write_table(rows):
+    with open(TABLE, "w", newline="") as handle:
+        handle.write(HEADER)
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n",
+                                extrasaction="ignore")
+        writer.writeheader()
+        writer.writerows(rows)
 
 
 def draw(args):
@@ -108,64 +139,354 @@ def draw(args):
         for number, _ in candidates(f"rtl/{name}"):
             if (f"rtl/{name}", str(number)) not in taken:
                 pools[kind].append(f"rtl/{name}:{number}")
+    os.makedirs(args.build, exist_ok=True)
     next_id = len(rows) + 1
     for kind in ("control", "datapath"):
-        for entry in shuf(pools[kind], args.count // 2, f"{args.seed}-{kind}"):
+        for entry in shuf(pools[kind], args.count // 2, f"{args.seed}-{kind}", args.build):
             path, number = entry.rsplit(":", 1)
             text = open(path).read().splitlines()[int(number) - 1]
             operator, new = mutate(text)
             unit = os.path.basename(path)[:-3]
             rows.append({"id": f"M{next_id:02d}", "file": path, "line": number, "kind": kind,
                          "operator": operator, "old": text.strip(), "new": new.strip(),
-                         "test": TESTS[unit], "waiver": ""})
+                         "test": TESTS[unit], "result": "", "killed_by": "", "waiver": ""})
             next_id += 1
-    with open(TABLE, "w", newline="") as handle:
-        handle.write("# Deliberate test bugs: each row is applied to a copy of the RTL, never to the product.\n")
-        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
-        writer.writeheader()
-        writer.writerows(rows)
+    write_table(rows)
+
+
+def locate(row):
+    """Line number of the row's old text: its own line, or the one line that holds it now."""
+    lines = open(row["file"]).read().split("\n")
+    index = int(row["line"]) - 1
+    if index < len(lines) and lines[index].strip() == row["old"]:
+        return index + 1, ""
+    hits = [n + 1 for n, text in enumerate(lines) if text.strip() == row["old"]]
+    if len(hits) == 1:
+        return hits[0], f"moved from line {row['line']}"
+    if not hits:
+        return None, "line gone"
+    return None, f"line {row['line']} changed and the text is on lines {hits}"
+
+
+def test_log(build, test):
+    """Simulation log written by make test-<test>."""
+    match = re.fullmatch(r"top-(reduced-)?(.+)", test)
+    if match:
+        return os.path.join(build, "tb_reduced" if match.group(1) else "tb_full", "logs",
+                            match.group(2) + ".log")
+    return os.path.join(build, test, "sim.log")
+
+
+def classify(log):
+    """assertion, watchdog or mismatch from the first failure line of a simulation log."""
+    for line in log.splitlines():
+        if ASSERTION.search(line):
+            return "assertion"
+        if FAILURE.search(line):
+            return "watchdog" if WATCHDOG.search(line) else "mismatch"
+    return ""
+
+
+def copy_tree(source, target):
+    shutil.rmtree(target, ignore_errors=True)
+    files = subprocess.run(["git", "-C", source, "ls-files"], capture_output=True, text=True,
+                           check=True).stdout.split()
+    for name in files:
+        if os.path.isfile(os.path.join(source, name)):
+            os.makedirs(os.path.join(target, os.path.dirname(name)), exist_ok=True)
+            shutil.copy2(os.path.join(source, name), os.path.join(target, name))
+
+
+def make_test(tree, build, test, timeout, log_path):
+    """Runs make test-<test>: returns exit status (None on time-out), seconds and log text."""
+    start = time.time()
+    with open(log_path, "w") as log:
+        process = subprocess.Popen(["make", "-C", tree, f"test-{test}", f"BUILD={build}", "JOBS=1"] + OPT,
+                                   stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            status = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, 9)
+            process.wait()
+            status = None
+    sim = test_log(build, test)
+    text = open(sim, errors="replace").read() if os.path.exists(sim) else None
+    return status, time.time() - start, text
+
+
+def file_list(tree, name):
+    """Absolute paths of a Verilator file list and the defines it sets."""
+    files, defines = [], []
+    with open(os.path.join(tree, name)) as handle:
+        words = handle.read().split()
+    index = 0
+    while index < len(words):
+        word = words[index]
+        if word == "-f":
+            more, extra = file_list(tree, words[index + 1])
+            files += more
+            defines += extra
+            index += 1
+        elif word.startswith("+define+"):
+            defines += word[len("+define+"):].split("+")
+        else:
+            files.append(os.path.join(tree, word))
+        index += 1
+    return files, defines
+
+
+def run_logged(command, log_path, timeout, cwd=None):
+    """Runs one command into a log: exit status, None on time-out."""
+    with open(log_path, "a") as log:
+        log.write("$ " + " ".join(command) + "\n")
+        log.flush()
+        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, cwd=cwd,
+                                   start_new_session=True)
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, 9)
+            process.wait()
+            return None
+
+
+def equiv_test(source, tree, build, row, timeout, log_path):
+    """Simulation of dv/mutants/<test>.sv with the mutated module renamed beside the original."""
+    start = time.time()
+    work = os.path.join(build, row["test"])
+    os.makedirs(work, exist_ok=True)
+    module = os.path.basename(row["file"])[:-3]
+    text = open(os.path.join(tree, row["file"])).read()
+    renamed, count = re.subn(rf"\bmodule\s+{module}\b", f"module {module}_mutant", text)
+    if count != 1:
+        return None, time.time() - start, None
+    with open(os.path.join(work, f"{module}_mutant.sv"), "w") as handle:
+        handle.write(renamed)
+    files, _ = file_list(source, "rtl/jmd_full.f")
+    status = run_logged(["verilator", "--binary", "--timing", "--assert", "-Wall", "-Wno-fatal",
+                         os.path.join(source, "rtl/lint_waivers.vlt"), "--x-assign", "unique",
+                         "--x-initial", "unique", "--timescale", "1ns/1ps", "-j", "1"]
+                        + sum([["-MAKEFLAGS", flag] for flag in OPT], [])
+                        + files + [os.path.join(work, f"{module}_mutant.sv"),
+                                   os.path.join(source, "dv/mutants", row["test"] + ".sv"),
+                                   "--top-module", row["test"], "--Mdir", work, "-o", "sim"],
+                        os.path.join(work, "build.log"), timeout)
+    if status != 0:
+        return status, time.time() - start, None
+    sim = os.path.join(work, "sim.log")
+    status = run_logged([os.path.join(work, "sim"), "+verilator+rand+reset+2", "+verilator+seed+1"],
+                        sim, timeout - (time.time() - start))
+    return status, time.time() - start, open(sim, errors="replace").read()
+
+
+def eqy_test(source, tree, build, row, timeout):
+    """eqy of every listed module, original against mutant, in both shipped builds."""
+    start = time.time()
+    work = os.path.join(build, "eqy")
+    os.makedirs(work, exist_ok=True)
+    log = []
+    for build_name in ("full", "reduced"):
+        gold, defines = file_list(source, f"rtl/jmd_{build_name}.f")
+        gate, _ = file_list(tree, f"rtl/jmd_{build_name}.f")
+        flags = " ".join(f"-D {d}" for d in defines)
+        for top in row["test"].split(":", 1)[1].split(","):
+            name = f"{top}_{build_name}"
+            config = os.path.join(work, name + ".eqy")
+            with open(config, "w") as handle:
+                for section, files in (("gold", gold), ("gate", gate)):
+                    handle.write(f"[{section}]\nread_slang {flags} --top {top} {' '.join(files)}\n"
+                                 f"prep -top {top}\n\n")
+                handle.write("[strategy sat]\nuse sat\ndepth 5\n")
+            status = run_logged(["eqy", "-f", "-j", "1", config], os.path.join(work, name + ".log"),
+                                timeout - (time.time() - start), cwd=work)
+            text = open(os.path.join(work, name + ".log"), errors="replace").read()
+            if status is None:
+                return None, time.time() - start, None
+            if "Successfully proved designs equivalent" in text and status == 0:
+                log.append(f"{name}: equivalent")
+            elif "Failed to prove equivalence" in text or "not equivalent" in text.lower():
+                log.append(f"FAIL {name}: eqy found a difference")
+            else:
+                return status or 1, time.time() - start, None
+    text = "\n".join(log) + "\n"
+    with open(os.path.join(work, "sim.log"), "w") as handle:
+        handle.write(text)
+    return (1 if "FAIL" in text else 0), time.time() - start, text
+
+
+class Runner:
+    def __init__(self, args, rows):
+        self.args = args
+        self.rows = rows
+        self.root = os.path.join(args.build, "mutants")
+        self.lock = threading.Condition()
+        self.reference = {}  # test -> "pass" or the reason it cannot be used
+        self.results = {}
+
+    def run_reference(self, test):
+        build = os.path.join(self.root, "reference")
+        os.makedirs(build, exist_ok=True)
+        status, seconds, text = make_test(os.getcwd(), build, test, self.args.timeout,
+                                          os.path.join(build, f"{test}.log"))
+        if status == 0 and text is not None:
+            verdict = "pass"
+        elif status is None:
+            verdict = "reference run timed out"
+        elif text is None:
+            verdict = "reference build failed"
+        else:
+            verdict = "reference run fails without a mutant"
+        print(f"reference test-{test}: {verdict} ({seconds:.0f} s)", flush=True)
+        return verdict
+
+    def run_mutant(self, row):
+        work = os.path.join(self.root, row["id"])
+        tree = os.path.join(work, "tree")
+        build = os.path.join(work, "build")
+        copy_tree(os.getcwd(), tree)
+        path = os.path.join(tree, row["file"])
+        lines = open(path).read().split("\n")
+        index = row["at"] - 1
+        lines[index] = lines[index].replace(row["old"], row["new"], 1)
+        with open(path, "w") as handle:
+            handle.write("\n".join(lines))
+        if row["test"].startswith("equiv_"):
+            return self.verdict(*equiv_test(os.getcwd(), tree, build, row, self.args.timeout))
+        if row["test"].startswith("eqy:"):
+            return self.verdict(*eqy_test(os.getcwd(), tree, build, row, self.args.timeout))
+
+        # The runtime objects of the reference build are valid for every mutant of the test
+        test_dir = os.path.dirname(test_log(build, row["test"]))
+        if row["test"].startswith("top-"):
+            test_dir = os.path.dirname(test_dir)
+        reference_dir = test_dir.replace(build, os.path.join(self.root, "reference"), 1)
+        model_dir = os.path.join(reference_dir, "model") if row["test"].startswith("top-") else reference_dir
+        target_dir = os.path.join(test_dir, "model") if row["test"].startswith("top-") else test_dir
+        os.makedirs(target_dir, exist_ok=True)
+        for pattern in RUNTIME:
+            for name in glob.glob(os.path.join(model_dir, pattern)):
+                copy = shutil.copy2(name, target_dir)
+                # Verilator rewrites its makefile, which the runtime objects
+                # depend on, so they are dated past this run to be kept.
+                later = time.time() + self.args.timeout
+                os.utime(copy, (later, later))
+
+        status, seconds, text = make_test(tree, build, row["test"], self.args.timeout,
+                                          os.path.join(work, "make.log"))
+        return self.verdict(status, seconds, text)
+
+    @staticmethod
+    def verdict(status, seconds, text):
+        how = classify(text) if text is not None else ""
+        if status is None:
+            result = "wall-clock time-out"
+        elif text is None:
+            result = "build error"
+        elif status == 0:
+            result = "survived"
+        elif how:
+            result = "killed"
+        else:
+            result = "failed without a check"
+        return result, how, seconds
+
+    def task(self, row):
+        test = row["test"]
+        with self.lock:
+            while test not in self.reference:
+                self.lock.wait()
+            verdict = self.reference[test]
+        if verdict != "pass":
+            return verdict, "", 0.0
+        return self.run_mutant(row)
+
+    def worker(self, queue):
+        while True:
+            with self.lock:
+                if not queue:
+                    return
+                kind, item = queue.pop(0)
+            if kind == "reference":
+                verdict = self.run_reference(item)
+                with self.lock:
+                    self.reference[item] = verdict
+                    self.lock.notify_all()
+            else:
+                result, how, seconds = self.task(item)
+                with self.lock:
+                    self.results[item["id"]] = (result, how, seconds)
+                print(f"{item['id']} {item['file']}:{item['at']} test-{item['test']}: {result}"
+                      f"{' by ' + how if how else ''} ({seconds:.0f} s)", flush=True)
+
+    def run(self):
+        tests = []
+        for row in self.rows:
+            if row["test"].startswith(("equiv_", "eqy:")):
+                self.reference[row["test"]] = "pass"
+            elif row["test"] not in tests:
+                tests.append(row["test"])
+        # References first, then the mutants of the slowest tests
+        weight = {t: sum(r["test"] == t for r in self.rows) for t in tests}
+        queue = [("reference", t) for t in sorted(tests, key=lambda t: -weight[t])]
+        queue += [("mutant", r) for r in sorted(self.rows, key=lambda r: -weight[r["test"]])]
+        threads = [threading.Thread(target=self.worker, args=(queue,)) for _ in range(self.args.jobs)]
+        for thread in threads:
+            thread.start()
+        for thread in threads:
+            thread.join()
 
 
 def run(args):
-    rows = [r for r in read_table() if not args.ids or r["id"] in args.ids]
+    start = time.time()
+    rows = read_table()
+    selected = [r for r in rows if not args.ids or r["id"] in args.ids]
     root = os.path.join(args.build, "mutants")
-    survivors = []
-    for row in rows:
-        copy = os.path.join(root, row["id"])
-        shutil.rmtree(copy, ignore_errors=True)
-        files = subprocess.run(["git", "ls-files"], capture_output=True, text=True, check=True).stdout.split()
-        for name in files:
-            os.makedirs(os.path.join(copy, os.path.dirname(name)), exist_ok=True)
-            shutil.copy2(name, os.path.join(copy, name))
-        lines = open(os.path.join(copy, row["file"])).read().split("\n")
-        index = int(row["line"]) - 1
-        if index >= len(lines) or lines[index].strip() != row["old"]:
-            print(f"{row['id']} line gone: {row['file']}:{row['line']}")
-            survivors.append(row["id"])
+    os.makedirs(root, exist_ok=True)
+
+    runnable = []
+    outcome = {}
+    for row in selected:
+        at, note = locate(row)
+        if at is None:
+            outcome[row["id"]] = (note, "", 0.0)
             continue
-        lines[index] = lines[index].replace(row["old"], row["new"])
-        open(os.path.join(copy, row["file"]), "w").write("\n".join(lines))
-        target = f"test-{row['test']}"
-        try:
-            result = subprocess.run(["make", "-C", copy, target, "BUILD=build"],
-                                    capture_output=True, text=True, timeout=args.timeout)
-        except subprocess.TimeoutExpired:
-            print(f"{row['id']} {row['file']}:{row['line']} {target}: wall-clock timeout, not a kill")
-            survivors.append(row["id"])
-            continue
-        log = result.stdout + result.stderr
-        # A failing run counts as a kill only if the simulation itself ran and left its log
-        ran = any(name == "sim.log" or os.path.basename(folder) == "logs"
-                  for folder, _, names in os.walk(os.path.join(copy, "build")) for name in names)
-        killed = result.returncode != 0 and ran
-        status = "killed" if killed else ("build error" if result.returncode else "survived")
-        print(f"{row['id']} {row['file']}:{row['line']} {target}: {status}")
-        if not killed and not row["waiver"]:
-            survivors.append(row["id"])
-        if killed:
-            shutil.rmtree(copy, ignore_errors=True)
-    if survivors:
-        print(f"not killed: {' '.join(survivors)}")
+        if note:
+            print(f"{row['id']} {row['file']}: {note} to line {at}")
+        row["at"] = at
+        runnable.append(row)
+
+    runner = Runner(args, runnable)
+    runner.run()
+    outcome.update(runner.results)
+
+    # A waived row is expected to survive, every other row to be killed
+    unexpected = []
+    report = []
+    for row in selected:
+        result, how, seconds = outcome[row["id"]]
+        expected = "survived" if row["waiver"] else "killed"
+        if result != expected:
+            unexpected.append(row["id"])
+        shown = "waived" if row["waiver"] and result == "survived" else result
+        report.append([row["id"], row["file"], str(row.get("at", "")), row["test"], shown, how or "-",
+                       f"{seconds:.0f}", row["waiver"]])
+        if args.record and "at" in row:
+            row["line"] = str(row["at"])
+            row["result"] = shown
+            row["killed_by"] = how
+    if args.record:
+        write_table(rows)
+
+    with open(os.path.join(root, "results.tsv"), "w") as handle:
+        handle.write("id\tfile\tline\ttest\tresult\tkilled_by\tseconds\twaiver\n")
+        for line in report:
+            handle.write("\t".join(line) + "\n")
+    killed = sum(1 for line in report if line[4] == "killed")
+    waived = sum(1 for line in report if line[4] == "waived")
+    print(f"{len(report)} rows: {killed} killed, {waived} waived, {len(unexpected)} unexpected, "
+          f"{time.time() - start:.0f} s with {args.jobs} jobs; results in {root}/results.tsv")
+    if unexpected:
+        print(f"FAIL: unexpected result for {' '.join(unexpected)}")
         sys.exit(1)
     print("PASS")
 
@@ -176,11 +497,15 @@ def main():
     drawer = sub.add_parser("draw")
     drawer.add_argument("--count", type=int, default=30)
     drawer.add_argument("--seed", default="juvisy")
+    drawer.add_argument("--build", default="build")
     runner = sub.add_parser("run")
     runner.add_argument("--build", default="build")
-    runner.add_argument("--timeout", type=int, default=1800)
+    runner.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    runner.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per test run")
+    runner.add_argument("--record", action="store_true", help="write results and moved lines into the table")
     runner.add_argument("ids", nargs="*")
     args = parser.parse_args()
+    args.build = os.path.abspath(args.build)
     draw(args) if args.command == "draw" else run(args)
 
 

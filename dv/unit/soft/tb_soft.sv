@@ -61,6 +61,7 @@ module tb_soft;
   int                          checked;
   int                          clamped;
   int                          saturated;
+  int                          unnamed;
   int                          frames_sent;
   int                          beat;
   int                          gap;
@@ -165,11 +166,20 @@ module tb_soft;
       end
     end
 
-    // Soft parameters: a realistic scale or any field value
+    // Soft parameters: a realistic scale or any field value. Now and then a
+    // stream repeats the user of another, so that user must get zero LLRs.
     for (int k = 0; k < nt; k++) begin
       perm.push_back(k);
     end
     perm.shuffle();
+    if (nt > 1 && pick(0, 7) == 0) begin
+      int from;
+      int to;
+      from = pick(0, nt - 1);
+      to = (from + pick(1, nt - 1)) % nt;
+      perm[to] = perm[from];
+      unnamed++;
+    end
     par = soft_par_t'(noise());
     for (int k = 0; k < nt; k++) begin
       par.perm[k] = NT_W'(perm[k]);
@@ -227,6 +237,7 @@ module tb_soft;
     checked = 0;
     clamped = 0;
     saturated = 0;
+    unnamed = 0;
     frames_sent = 0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -260,7 +271,8 @@ module tb_soft;
     end
     $display("soft: %0d frames, %0d checked, %0d clamp-sized and %0d saturated LLRs, %0d errors",
              frames_sent, checked, clamped, saturated, errors);
-    if (errors == 0 && checked == FRAMES && clamped > 0 && saturated > 0) begin
+    $display("soft: %0d frames with a user that no stream names", unnamed);
+    if (errors == 0 && checked == FRAMES && unnamed > 0 && clamped > 0 && saturated > 0) begin
       $display("PASS");
       $finish;
     end else begin
