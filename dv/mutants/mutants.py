@@ -71,6 +71,9 @@ FAILURE = re.compile(r"FAIL|\bERROR\b")
 # as fast.
 OPT = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 
+# Rows that may survive on a written reason alone
+MAX_WAIVED = 2
+
 # Parts of a Verilator build that do not depend on the RTL
 RUNTIME = ("verilated*.o", "verilated*.d")
 
@@ -250,7 +253,7 @@ def run_logged(command, log_path, timeout, cwd=None):
             return None
 
 
-def equiv_test(source, tree, build, row, timeout, log_path):
+def equiv_test(source, tree, build, row, timeout):
     """Simulation of dv/mutants/<test>.sv with the mutated module renamed beside the original."""
     start = time.time()
     work = os.path.join(build, row["test"])
@@ -279,35 +282,30 @@ def equiv_test(source, tree, build, row, timeout, log_path):
     return status, time.time() - start, open(sim, errors="replace").read()
 
 
-def eqy_test(source, tree, build, row, timeout):
-    """eqy of every listed module, original against mutant, in both shipped builds."""
+def netlist_test(source, tree, build, row, timeout):
+    """Yosys netlists of every listed module, original and mutant, in both shipped builds."""
     start = time.time()
-    work = os.path.join(build, "eqy")
+    work = os.path.join(build, "netlist")
     os.makedirs(work, exist_ok=True)
     log = []
     for build_name in ("full", "reduced"):
-        gold, defines = file_list(source, f"rtl/jmd_{build_name}.f")
-        gate, _ = file_list(tree, f"rtl/jmd_{build_name}.f")
-        flags = " ".join(f"-D {d}" for d in defines)
         for top in row["test"].split(":", 1)[1].split(","):
-            name = f"{top}_{build_name}"
-            config = os.path.join(work, name + ".eqy")
-            with open(config, "w") as handle:
-                for section, files in (("gold", gold), ("gate", gate)):
-                    handle.write(f"[{section}]\nread_slang {flags} --top {top} {' '.join(files)}\n"
-                                 f"prep -top {top}\n\n")
-                handle.write("[strategy sat]\nuse sat\ndepth 5\n")
-            status = run_logged(["eqy", "-f", "-j", "1", config], os.path.join(work, name + ".log"),
-                                timeout - (time.time() - start), cwd=work)
-            text = open(os.path.join(work, name + ".log"), errors="replace").read()
-            if status is None:
-                return None, time.time() - start, None
-            if "Successfully proved designs equivalent" in text and status == 0:
-                log.append(f"{name}: equivalent")
-            elif "Failed to prove equivalence" in text or "not equivalent" in text.lower():
-                log.append(f"FAIL {name}: eqy found a difference")
-            else:
-                return status or 1, time.time() - start, None
+            texts = []
+            for side, root in (("original", source), ("mutant", tree)):
+                files, defines = file_list(root, f"rtl/jmd_{build_name}.f")
+                flags = " ".join(f"-D {d}" for d in defines)
+                netlist = os.path.join(work, f"{top}_{build_name}_{side}.il")
+                script = (f"read_slang {flags} --top {top} {' '.join(files)}; hierarchy -top {top}; "
+                          f"proc; opt_clean; write_rtlil {netlist}")
+                status = run_logged(["yosys", "-q", "-p", script], os.path.join(work, "yosys.log"),
+                                    timeout - (time.time() - start))
+                if status != 0:
+                    return status, time.time() - start, None
+                # Source locations name the tree they were read from
+                texts.append([l for l in open(netlist) if not l.lstrip().startswith("attribute \\src")])
+            same = texts[0] == texts[1]
+            log.append(f"{'' if same else 'FAIL '}{top} {build_name}: "
+                       f"{'same netlist' if same else 'netlist differs'} ({len(texts[0])} lines)")
     text = "\n".join(log) + "\n"
     with open(os.path.join(work, "sim.log"), "w") as handle:
         handle.write(text)
@@ -325,6 +323,7 @@ class Runner:
 
     def run_reference(self, test):
         build = os.path.join(self.root, "reference")
+        shutil.rmtree(os.path.dirname(test_log(build, test)), ignore_errors=True)
         os.makedirs(build, exist_ok=True)
         status, seconds, text = make_test(os.getcwd(), build, test, self.args.timeout,
                                           os.path.join(build, f"{test}.log"))
@@ -343,6 +342,7 @@ class Runner:
         work = os.path.join(self.root, row["id"])
         tree = os.path.join(work, "tree")
         build = os.path.join(work, "build")
+        shutil.rmtree(work, ignore_errors=True)
         copy_tree(os.getcwd(), tree)
         path = os.path.join(tree, row["file"])
         lines = open(path).read().split("\n")
@@ -352,8 +352,10 @@ class Runner:
             handle.write("\n".join(lines))
         if row["test"].startswith("equiv_"):
             return self.verdict(*equiv_test(os.getcwd(), tree, build, row, self.args.timeout))
-        if row["test"].startswith("eqy:"):
-            return self.verdict(*eqy_test(os.getcwd(), tree, build, row, self.args.timeout))
+        if row["test"].startswith("netlist:"):
+            result, how, seconds = self.verdict(*netlist_test(os.getcwd(), tree, build, row,
+                                                              self.args.timeout))
+            return result, "netlist difference" if how else how, seconds
 
         # The runtime objects of the reference build are valid for every mutant of the test
         test_dir = os.path.dirname(test_log(build, row["test"]))
@@ -412,7 +414,10 @@ class Runner:
                     self.reference[item] = verdict
                     self.lock.notify_all()
             else:
-                result, how, seconds = self.task(item)
+                try:
+                    result, how, seconds = self.task(item)
+                except Exception as error:  # reported as an unexpected result of the row
+                    result, how, seconds = f"runner error: {error}", "", 0.0
                 with self.lock:
                     self.results[item["id"]] = (result, how, seconds)
                 print(f"{item['id']} {item['file']}:{item['at']} test-{item['test']}: {result}"
@@ -421,12 +426,12 @@ class Runner:
     def run(self):
         tests = []
         for row in self.rows:
-            if row["test"].startswith(("equiv_", "eqy:")):
+            if row["test"].startswith(("equiv_", "netlist:")):
                 self.reference[row["test"]] = "pass"
             elif row["test"] not in tests:
                 tests.append(row["test"])
         # References first, then the mutants of the slowest tests
-        weight = {t: sum(r["test"] == t for r in self.rows) for t in tests}
+        weight = {r["test"]: sum(o["test"] == r["test"] for o in self.rows) for r in self.rows}
         queue = [("reference", t) for t in sorted(tests, key=lambda t: -weight[t])]
         queue += [("mutant", r) for r in sorted(self.rows, key=lambda r: -weight[r["test"]])]
         threads = [threading.Thread(target=self.worker, args=(queue,)) for _ in range(self.args.jobs)]
@@ -467,7 +472,9 @@ def run(args):
         expected = "survived" if row["waiver"] else "killed"
         if result != expected:
             unexpected.append(row["id"])
-        shown = "waived" if row["waiver"] and result == "survived" else result
+        shown = result
+        if row["waiver"] and result == "survived":
+            shown = "equivalent" if row["waiver"].startswith("equivalent:") else "waived"
         report.append([row["id"], row["file"], str(row.get("at", "")), row["test"], shown, how or "-",
                        f"{seconds:.0f}", row["waiver"]])
         if args.record and "at" in row:
@@ -481,10 +488,15 @@ def run(args):
         handle.write("id\tfile\tline\ttest\tresult\tkilled_by\tseconds\twaiver\n")
         for line in report:
             handle.write("\t".join(line) + "\n")
-    killed = sum(1 for line in report if line[4] == "killed")
-    waived = sum(1 for line in report if line[4] == "waived")
-    print(f"{len(report)} rows: {killed} killed, {waived} waived, {len(unexpected)} unexpected, "
+    count = {status: sum(1 for line in report if line[4] == status)
+             for status in ("killed", "equivalent", "waived")}
+    print(f"{len(report)} rows: {count['killed']} killed, {count['equivalent']} equivalent, "
+          f"{count['waived']} waived, {len(unexpected)} unexpected, "
           f"{time.time() - start:.0f} s with {args.jobs} jobs; results in {root}/results.tsv")
+    waivers = [r["id"] for r in rows if r["waiver"] and not r["waiver"].startswith("equivalent:")]
+    if len(waivers) > MAX_WAIVED:
+        print(f"FAIL: {len(waivers)} rows waived ({' '.join(waivers)}), at most {MAX_WAIVED} may be")
+        sys.exit(1)
     if unexpected:
         print(f"FAIL: unexpected result for {' '.join(unexpected)}")
         sys.exit(1)

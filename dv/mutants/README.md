@@ -1,0 +1,49 @@
+# Mutant table
+
+`mutants.tsv` lists deliberate test bugs: one-line changes to the RTL that a
+test must catch. They are never part of the design. `mutants.py run` copies
+the tree once per row, applies the change to the copy and runs the row's test
+there, so a mutant can only reach the product through a copy.
+
+The 30 rows were drawn once with `shuf` (`mutants.py draw`, half of them from
+control logic) and the table was committed before the first run. A row leaves
+the table only when it no longer builds or its line is gone, with the reason
+written down, and a new draw only adds rows. When an RTL edit moves a line, the
+runner finds it by its old text, which must then match exactly one line of the
+file, and `--record` writes the new line number.
+
+## Running
+
+```
+make mutants                # every row, as many at a time as there are cores
+make mutants JOBS=3         # at most three at a time
+python3 dv/mutants/mutants.py run --build build M18 M24
+```
+
+Each test first runs once on the unmodified tree (`build/mutants/reference`).
+A mutant counts only against a test that passes there. The mutant builds reuse
+the reference build's Verilator runtime objects and compile the model at `-O1`
+(initialization code at `-O0`), as the top-level harness does.
+
+| column | content |
+| --- | --- |
+| `test` | `make test-<test>` in the copy, or one of the checks below |
+| `result` | `killed`, `equivalent`, `waived` or `survived`, from the last recorded run |
+| `killed_by` | `assertion` (an SVA in the RTL fired), `watchdog` (the testbench's cycle limit), `mismatch` (any other testbench check) or `netlist difference` |
+| `waiver` | why a row may survive; a reason that starts with `equivalent:` makes it an equivalent row |
+
+A row is killed when its test ran and failed on an assertion, a watchdog or a
+check. A build error, a wall-clock time-out (`--timeout`, 900 s per run) or a
+failure without any of those is no kill. The target fails on every row whose
+result is not the expected one (killed, or survived for a row with a waiver),
+and when more than two rows are waived without being equivalent.
+
+Two kinds of test serve rows that no simulation can kill:
+
+| test | check |
+| --- | --- |
+| `equiv_<unit>` | `dv/mutants/equiv_<unit>.sv` simulates the original module beside the mutant copy (renamed `<module>_mutant`) over every input the design can feed it, and fails on any difference |
+| `netlist:<modules>` | Yosys elaborates each module from the original and the mutant copy in the full and the reduced build, and the netlists must be the same |
+
+Results of the last run are in `build/mutants/results.tsv`, with the seconds
+each row took. `--record` writes results and moved lines into the table.
