@@ -477,12 +477,6 @@ def run(args):
             shown = "equivalent" if row["waiver"].startswith("equivalent:") else "waived"
         report.append([row["id"], row["file"], str(row.get("at", "")), row["test"], shown, how or "-",
                        f"{seconds:.0f}", row["waiver"]])
-        if args.record and "at" in row:
-            row["line"] = str(row["at"])
-            row["result"] = shown
-            row["killed_by"] = how
-    if args.record:
-        write_table(rows)
 
     with open(os.path.join(root, "results.tsv"), "w") as handle:
         handle.write("id\tfile\tline\ttest\tresult\tkilled_by\tseconds\twaiver\n")
@@ -503,6 +497,21 @@ def run(args):
     print("PASS")
 
 
+def record(args):
+    """Writes the results and line numbers of the last run into the table."""
+    rows = read_table()
+    with open(os.path.join(args.build, "mutants", "results.tsv")) as handle:
+        results = {r["id"]: r for r in csv.DictReader(handle, delimiter="\t")}
+    for row in rows:
+        if row["id"] in results:
+            result = results[row["id"]]
+            if result["line"]:
+                row["line"] = result["line"]
+            row["result"] = result["result"]
+            row["killed_by"] = "" if result["killed_by"] == "-" else result["killed_by"]
+    write_table(rows)
+
+
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
@@ -514,11 +523,12 @@ def main():
     runner.add_argument("--build", default="build")
     runner.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     runner.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per test run")
-    runner.add_argument("--record", action="store_true", help="write results and moved lines into the table")
     runner.add_argument("ids", nargs="*")
+    recorder = sub.add_parser("record")
+    recorder.add_argument("--build", default="build")
     args = parser.parse_args()
     args.build = os.path.abspath(args.build)
-    draw(args) if args.command == "draw" else run(args)
+    {"draw": draw, "run": run, "record": record}[args.command](args)
 
 
 if __name__ == "__main__":

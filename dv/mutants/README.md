@@ -10,7 +10,7 @@ control logic) and the table was committed before the first run. A row leaves
 the table only when it no longer builds or its line is gone, with the reason
 written down, and a new draw only adds rows. When an RTL edit moves a line, the
 runner finds it by its old text, which must then match exactly one line of the
-file, and `--record` writes the new line number.
+file, and `mutants.py record` writes the new line number into the table.
 
 ## Running
 
@@ -46,4 +46,5 @@ Two kinds of test serve rows that no simulation can kill:
 | `netlist:<modules>` | Yosys elaborates each module from the original and the mutant copy in the full and the reduced build, and the netlists must be the same |
 
 Results of the last run are in `build/mutants/results.tsv`, with the seconds
-each row took. `--record` writes results and moved lines into the table.
+each row took. `python3 dv/mutants/mutants.py record --build build` copies
+them and any moved line numbers into the table.
