@@ -312,6 +312,38 @@ def netlist_test(source, tree, build, row, timeout):
     return (1 if "FAIL" in text else 0), time.time() - start, text
 
 
+def sby_test(source, tree, build, row, timeout):
+    """SymbiYosys proof of dv/mutants/<name>.sv on the mutant tree, in both shipped builds."""
+    start = time.time()
+    name = row["test"].split(":", 1)[1]
+    work = os.path.join(build, "sby")
+    os.makedirs(work, exist_ok=True)
+    log = []
+    for build_name in ("full", "reduced"):
+        files, defines = file_list(tree, f"rtl/jmd_{build_name}.f")
+        files = [f for f in files if os.path.basename(f) != "jmd_top.sv"]
+        flags = " ".join(f"-D {d}" for d in defines + ["SYNTHESIS"])
+        task = f"{name}_{build_name}"
+        with open(os.path.join(work, task + ".sby"), "w") as handle:
+            handle.write(f"[options]\nmode prove\ndepth 2\ntimeout {timeout}\n\n"
+                         f"[engines]\nsmtbmc yices\n\n[script]\n"
+                         f"read_slang {flags} --top {name} {' '.join(files)} "
+                         f"{os.path.join(source, 'dv/mutants', name + '.sv')}\n"
+                         f"prep -flatten -top {name}\n")
+        status = run_logged(["sby", "-f", task + ".sby"], os.path.join(work, "sby.log"),
+                            timeout - (time.time() - start), cwd=work)
+        status_file = os.path.join(work, task, "status")
+        verdict = open(status_file).read().split()[0] if os.path.exists(status_file) else ""
+        if status is None or verdict not in ("PASS", "FAIL"):
+            return status if status else 1, time.time() - start, None
+        log.append(f"{name} {build_name}: proved" if verdict == "PASS"
+                   else f"FAIL {name} {build_name}: assertion fails")
+    text = "\n".join(log) + "\n"
+    with open(os.path.join(work, "sim.log"), "w") as handle:
+        handle.write(text)
+    return (1 if "FAIL" in text else 0), time.time() - start, text
+
+
 class Runner:
     def __init__(self, args, rows):
         self.args = args
@@ -352,6 +384,10 @@ class Runner:
             handle.write("\n".join(lines))
         if row["test"].startswith("equiv_"):
             return self.verdict(*equiv_test(os.getcwd(), tree, build, row, self.args.timeout))
+        if row["test"].startswith("sby:"):
+            result, how, seconds = self.verdict(*sby_test(os.getcwd(), tree, build, row,
+                                                          self.args.timeout))
+            return result, "proof" if how else how, seconds
         if row["test"].startswith("netlist:"):
             result, how, seconds = self.verdict(*netlist_test(os.getcwd(), tree, build, row,
                                                               self.args.timeout))
@@ -426,7 +462,7 @@ class Runner:
     def run(self):
         tests = []
         for row in self.rows:
-            if row["test"].startswith(("equiv_", "netlist:")):
+            if row["test"].startswith(("equiv_", "netlist:", "sby:")):
                 self.reference[row["test"]] = "pass"
             elif row["test"] not in tests:
                 tests.append(row["test"])

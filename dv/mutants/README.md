@@ -29,7 +29,7 @@ the reference build's Verilator runtime objects and compile the model at `-O1`
 | --- | --- |
 | `test` | `make test-<test>` in the copy, or one of the checks below |
 | `result` | `killed`, `equivalent`, `waived` or `survived`, from the last recorded run |
-| `killed_by` | `assertion` (an SVA in the RTL fired), `watchdog` (the testbench's cycle limit), `mismatch` (any other testbench check) or `netlist difference` |
+| `killed_by` | `assertion` (an SVA in the RTL fired), `watchdog` (the testbench's cycle limit), `mismatch` (any other testbench check), `proof` or `netlist difference` |
 | `waiver` | why a row may survive; a reason that starts with `equivalent:` makes it an equivalent row |
 
 A row is killed when its test ran and failed on an assertion, a watchdog or a
@@ -38,11 +38,12 @@ failure without any of those is no kill. The target fails on every row whose
 result is not the expected one (killed, or survived for a row with a waiver),
 and when more than two rows are waived without being equivalent.
 
-Two kinds of test serve rows that no simulation can kill:
+Three kinds of test serve rows that no simulation can kill:
 
 | test | check |
 | --- | --- |
 | `equiv_<unit>` | `dv/mutants/equiv_<unit>.sv` simulates the original module beside the mutant copy (renamed `<module>_mutant`) over every input the design can feed it, and fails on any difference |
+| `sby:<name>` | SymbiYosys proves the assertions of `dv/mutants/<name>.sv` by k-induction on the mutant copy, in the full and the reduced build |
 | `netlist:<modules>` | Yosys elaborates each module from the original and the mutant copy in the full and the reduced build, and the netlists must be the same |
 
 Results of the last run are in `build/mutants/results.tsv`, with the seconds
