@@ -27,7 +27,7 @@ module equiv_sqrd_lane;
   logic [QR_NORM_W-1:0] x;
   logic                 root_valid;
   logic [          5:0] sh;
-  logic [    RSQ_W-1:0] f;
+  logic [    RSQ_W-1:0] unused_f;
   logic [    RSQ_W-1:0] y1;
   logic                 unused_tag;
 
@@ -55,7 +55,7 @@ module equiv_sqrd_lane;
       .i_tag  (1'b0),
       .o_valid(root_valid),
       .o_sh   (sh),
-      .o_f    (f),
+      .o_f    (unused_f),
       .o_y1   (y1),
       .o_tag  (unused_tag)
   );
