@@ -3,7 +3,7 @@
 `mutants.tsv` lists deliberate test bugs: one-line changes to the RTL that a
 test must catch. They are never part of the design. `mutants.py run` copies
 the tree once per row, applies the change to the copy and runs the row's test
-there, so a mutant can only reach the product through a copy.
+there, and the RTL in `rtl/` is never edited.
 
 The 30 rows were drawn once with `shuf` (`mutants.py draw`, half of them from
 control logic) and the table was committed before the first run. A row leaves
@@ -30,7 +30,7 @@ the reference build's Verilator runtime objects and compile the model at `-O1`
 | `test` | `make test-<test>` in the copy, or one of the checks below |
 | `result` | `killed`, `equivalent`, `waived` or `survived`, from the last recorded run |
 | `killed_by` | `assertion` (an SVA in the RTL fired), `watchdog` (the testbench's cycle limit), `mismatch` (any other testbench check), `proof` or `netlist difference` |
-| `waiver` | why a row may survive; a reason that starts with `equivalent:` makes it an equivalent row |
+| `waiver` | why a row may survive; a reason that starts with `equivalent:` marks a row whose check proves it equivalent, any other reason a waived row |
 
 A row is killed when its test ran and failed on an assertion, a watchdog or a
 check. A build error, a wall-clock time-out (`--timeout`, 900 s per run) or a
@@ -42,7 +42,7 @@ Three kinds of test serve rows that no simulation can kill:
 
 | test | check |
 | --- | --- |
-| `equiv_<unit>` | `dv/mutants/equiv_<unit>.sv` simulates the original module beside the mutant copy (renamed `<module>_mutant`) over every input the design can feed it, and fails on any difference |
+| `equiv_<unit>` | `dv/mutants/equiv_<unit>.sv` simulates the original module beside the mutant copy (renamed `<module>_mutant`) for every root `jmd_rsqrt` can give, and fails on any difference |
 | `sby:<name>` | SymbiYosys proves the assertions of `dv/mutants/<name>.sv` by k-induction on the mutant copy, in the full and the reduced build |
 | `netlist:<modules>` | Yosys elaborates each module from the original and the mutant copy in the full and the reduced build, and the netlists must be the same |
 
