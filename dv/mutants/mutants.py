@@ -323,20 +323,24 @@ def sby_test(source, tree, build, row, timeout):
         files, defines = file_list(tree, f"rtl/jmd_{build_name}.f")
         files = [f for f in files if os.path.basename(f) != "jmd_top.sv"]
         flags = " ".join(f"-D {d}" for d in defines + ["SYNTHESIS"])
-        task = f"{name}_{build_name}"
-        with open(os.path.join(work, task + ".sby"), "w") as handle:
-            handle.write(f"[options]\nmode prove\ndepth 2\ntimeout {timeout}\n\n"
+        # The cover task shows that the asserted cases do occur
+        job = f"{name}_{build_name}"
+        with open(os.path.join(work, job + ".sby"), "w") as handle:
+            handle.write(f"[tasks]\nprove\ncover\n\n[options]\nprove: mode prove\nprove: depth 2\n"
+                         f"cover: mode cover\ncover: depth 20\ntimeout {timeout}\n\n"
                          f"[engines]\nsmtbmc yices\n\n[script]\n"
                          f"read_slang {flags} --top {name} {' '.join(files)} "
                          f"{os.path.join(source, 'dv/mutants', name + '.sv')}\n"
                          f"prep -flatten -top {name}\n")
-        status = run_logged(["sby", "-f", task + ".sby"], os.path.join(work, "sby.log"),
+        status = run_logged(["sby", "-f", job + ".sby"], os.path.join(work, "sby.log"),
                             timeout - (time.time() - start), cwd=work)
-        status_file = os.path.join(work, task, "status")
-        verdict = open(status_file).read().split()[0] if os.path.exists(status_file) else ""
-        if status is None or verdict not in ("PASS", "FAIL"):
+        verdicts = {}
+        for task in ("prove", "cover"):
+            status_file = os.path.join(work, f"{job}_{task}", "status")
+            verdicts[task] = open(status_file).read().split()[0] if os.path.exists(status_file) else ""
+        if status is None or verdicts["cover"] != "PASS" or verdicts["prove"] not in ("PASS", "FAIL"):
             return status if status else 1, time.time() - start, None
-        log.append(f"{name} {build_name}: proved" if verdict == "PASS"
+        log.append(f"{name} {build_name}: proved" if verdicts["prove"] == "PASS"
                    else f"FAIL {name} {build_name}: assertion fails")
     text = "\n".join(log) + "\n"
     with open(os.path.join(work, "sim.log"), "w") as handle:

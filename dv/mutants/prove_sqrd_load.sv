@@ -14,6 +14,7 @@ module prove_sqrd_load
 );
 
   localparam int LOAD_W = 4;
+  localparam int ROW_W = $clog2(NR_MAX + NT_MAX);
 
   logic init_r = 1'b1;
 
@@ -64,9 +65,11 @@ module prove_sqrd_load
     end
   end
 
+  // Every slot does load the last feed row, so the proof is not vacuous
   for (genvar m = 0; m < LOAD_W; m++) begin : g_slot
     always_comb begin
       if (!init_r && u_sqrd.ld_valid_r[m]) assert (u_sqrd.ld_row_r[m] < NR_MAX);
+      if (!init_r) cover (u_sqrd.ld_valid_r[m] && u_sqrd.ld_row_r[m] == ROW_W'(NR_MAX - 4 + m));
     end
   end
 

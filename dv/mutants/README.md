@@ -43,7 +43,7 @@ Three kinds of test serve rows that no simulation can kill:
 | test | check |
 | --- | --- |
 | `equiv_<unit>` | `dv/mutants/equiv_<unit>.sv` simulates the original module beside the mutant copy (renamed `<module>_mutant`) for every root `jmd_rsqrt` can give, and fails on any difference |
-| `sby:<name>` | SymbiYosys proves the assertions of `dv/mutants/<name>.sv` by k-induction on the mutant copy, in the full and the reduced build |
+| `sby:<name>` | SymbiYosys proves the assertions of `dv/mutants/<name>.sv` by k-induction on the mutant copy, in the full and the reduced build, and must reach its cover statements, which show that the asserted case occurs |
 | `netlist:<modules>` | Yosys elaborates each module from the original and the mutant copy in the full and the reduced build, and the netlists must be the same |
 
 Results of the last run are in `build/mutants/results.tsv`, with the seconds
