@@ -122,8 +122,12 @@ def read_table():
 
 
 def write_table(rows):
+    # Notes on rows that left the table follow the header and are kept
+    with open(TABLE) as handle:
+        notes = [l for l in handle if l.startswith("# Left the table:")]
     with open(TABLE, "w", newline="") as handle:
         handle.write(HEADER)
+        handle.writelines(notes)
         writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n",
                                 extrasaction="ignore")
         writer.writeheader()

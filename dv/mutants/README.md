@@ -7,8 +7,9 @@ there, and the RTL in `rtl/` is never edited.
 
 The 30 rows were drawn once with `shuf` (`mutants.py draw`, half of them from
 control logic) and the table was committed before the first run. A row leaves
-the table only when it no longer builds or its line is gone, with the reason
-written down, and a new draw only adds rows. When an RTL edit moves a line, the
+the table only when it no longer builds or its line is gone, and its reason is
+then written below the header as a line starting with `# Left the table:`. A
+new draw only adds rows. When an RTL edit moves a line, the
 runner finds it by its old text, which must then match exactly one line of the
 file, and `mutants.py record` writes the new line number into the table.
 
