@@ -31,14 +31,18 @@ UNIT_TESTS := common common-macro chst rot soft pool axi csr sched ctx
 # A test listed in KNOWN_FAIL fails today and stands in the README's known
 # issues. It still runs on every `make test` and reports its result, but does
 # not stop the run.
-KNOWN_FAIL := top-llr_window
+KNOWN_FAIL :=
+# Under load the bound from the last sample beat includes the wait for another context's group
+KNOWN_FAIL += top-iso_latency_loaded
+# Wrong LLRs beside a context of one-vector blocks on the full build
+KNOWN_FAIL += top-iso_qr_share
 
 # C++ testbenches: a fragment dv/harness/*.mk or dv/unit/*/*.mk adds names to
 # HARNESS_TESTS and a test-<name> rule for each. The other harness fragments
 # add top-level tests to TOP_TESTS, so they are read before tb.mk.
 HARNESS_TESTS :=
 include $(filter-out dv/harness/tb.mk,$(sort $(wildcard dv/harness/*.mk))) dv/harness/tb.mk
-include $(wildcard dv/unit/*/*.mk syn/stage/stage.mk dv/coverage/coverage.mk dv/formal/formal.mk)
+include $(wildcard dv/unit/*/*.mk syn/syn.mk dv/coverage/coverage.mk dv/formal/formal.mk)
 TESTS := model $(UNIT_TESTS) $(HARNESS_TESTS)
 
 require = command -v $(1) > /dev/null || { echo "error: $(1) not found on PATH" >&2; exit 1; }
@@ -129,7 +133,7 @@ accuracy: $(BUILD)/model/accuracy FORCE
 # Deliberate one-line test bugs, each applied to a copy of the tree
 mutants: FORCE
 	@$(call require,python3)
-	python3 dv/mutants/mutants.py run --build $(abspath $(BUILD))
+	python3 dv/mutants/mutants.py run --build $(abspath $(BUILD)) $(if $(filter-out default file,$(origin JOBS)),--jobs $(JOBS))
 
 # Same testbench with the RAM wrappers mapped onto the macro models
 test-common-macro: FORCE

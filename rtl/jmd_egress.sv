@@ -4,9 +4,11 @@
 // from the context's reserve first and then from the shared pages up to the
 // ceiling, so an issued group always has its words. Packed words are written
 // into the context's page chain on even cycles. On odd cycles a round-robin
-// pick reads the next word of a context that has both a word and the credits
-// for it. Words are released as their last beat leaves, and a page returns to
-// the pool with the release of its last word.
+// pick reads the next word of a context that has a word and a credit, and
+// sends as many of its beats as the credits allow. A word left half-sent
+// stays at the head of its chain and its second beat goes with a later pick.
+// Words are released as their last beat leaves, and a page returns to the
+// pool with the release of its last word.
 module jmd_egress
   import jmd_pkg::*;
 (
@@ -103,14 +105,17 @@ module jmd_egress
   // Reservation
   logic                   reserve;
   logic [      CTX_W-1:0] rsv_ctx;
-  logic [     SLOT_W-1:0] rsv_left;
-  logic                   rsv_fits;
-  logic [            4:0] rsv_over;
-  logic [            1:0] rsv_new_pages;
-  logic [     SLOT_W-1:0] rsv_final_slot;
-  logic [    PAGES_W-1:0] rsv_pages_left;
-  logic [            1:0] take_rsv;
-  logic [            1:0] take_shared;
+  logic [    NUM_CTX-1:0] rsv_here;
+  logic [    NUM_CTX-1:0] rsv_fits;
+  logic [            1:0] rsv_new_pages   [  NUM_CTX];
+  logic [     SLOT_W-1:0] rsv_final_slot  [  NUM_CTX];
+  logic [            1:0] take_rsv        [  NUM_CTX];
+  logic [            1:0] take_shared     [  NUM_CTX];
+  logic                   grow;
+  logic [            1:0] grow_pages;
+  logic [            1:0] grow_shared;
+  logic                   free_shared;
+  logic [    PAGES_W-1:0] finish_shared;
 
   // Pick and head metadata
   logic [    NUM_CTX-1:0] pick_req;
@@ -118,6 +123,11 @@ module jmd_egress
   logic                   pick;
   logic [      CTX_W-1:0] pick_ctx;
   logic [     ADDR_W-1:0] pick_addr;
+  logic [    NUM_CTX-1:0] second_r;
+  logic [    NUM_CTX-1:0] split_req;
+  logic [    NUM_CTX-1:0] pick_done;
+  logic                   pick_low;
+  logic                   pick_high;
   logic [            2:0] head_meta_r     [  NUM_CTX];
   logic [            2:0] head_meta       [  NUM_CTX];
   logic                   picked_r;
@@ -135,7 +145,6 @@ module jmd_egress
   logic [      CTX_W-1:0] release_ctx;
   logic [     PAGE_W-1:0] release_page;
   logic [   OFFSET_W-1:0] release_slot;
-  logic                   unused_grant;
 
   // Flush
   logic [    NUM_CTX-1:0] flush_wait_r;
@@ -172,20 +181,46 @@ module jmd_egress
       .o_stat_vec_ctx(o_stat_vec_ctx)
   );
 
-  // Reservation takes the open page's words first, then whole new pages
+  // Reservation takes the open page's words first, then whole new pages.
+  // Every context works out its own take from the request words, and only
+  // the one-hot select follows i_rsv_ctx, which arrives late in the cycle.
   assign rsv_ctx = i_rsv_ctx;
-  assign reserve = i_rsv && !i_ctx_flush[rsv_ctx] && !flush_wait_r[rsv_ctx];
-  assign rsv_left = PAGE_END - rsv_slot_r[rsv_ctx];
-  assign rsv_fits = SLOT_W'(i_rsv_words) <= rsv_left;
-  assign rsv_over = i_rsv_words - 5'(rsv_left);
-  assign rsv_new_pages = (rsv_over > 5'(EGR_PAGE_WORDS)) ? 2'd2 : 2'd1;
-  assign rsv_final_slot = (rsv_over > 5'(EGR_PAGE_WORDS)) ?
-      SLOT_W'(rsv_over - 5'(EGR_PAGE_WORDS)) : SLOT_W'(rsv_over);
-  assign rsv_pages_left = (PAGES_W + 1)'(i_egr_rsv[rsv_ctx]) > (PAGES_W + 1)'(held_rsv_r[rsv_ctx]) ?
-      PAGES_W'(i_egr_rsv[rsv_ctx]) - held_rsv_r[rsv_ctx] : '0;
-  assign take_rsv = (rsv_pages_left >= PAGES_W'(rsv_new_pages)) ? rsv_new_pages :
-      2'(rsv_pages_left);
-  assign take_shared = rsv_new_pages - take_rsv;
+
+  always_comb begin
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      logic [SLOT_W-1:0] left;
+      logic [       4:0] over;
+      logic              two;
+      logic              rsv_one;
+      logic              rsv_two;
+      left = PAGE_END - rsv_slot_r[ctx];
+      over = i_rsv_words - 5'(left);
+      two = over > 5'(EGR_PAGE_WORDS);
+      rsv_one = (PAGES_W + 1)'(i_egr_rsv[ctx]) > (PAGES_W + 1)'(held_rsv_r[ctx]);
+      rsv_two = (PAGES_W + 1)'(i_egr_rsv[ctx]) > (PAGES_W + 1)'(held_rsv_r[ctx]) + 1'b1;
+      rsv_here[ctx] = i_rsv && i_rsv_ctx == CTX_W'(ctx) && !i_ctx_flush[ctx] && !flush_wait_r[ctx];
+      rsv_fits[ctx] = SLOT_W'(i_rsv_words) <= left;
+      rsv_new_pages[ctx] = two ? 2'd2 : 2'd1;
+      rsv_final_slot[ctx] = two ? SLOT_W'(over - 5'(EGR_PAGE_WORDS)) : SLOT_W'(over);
+      take_rsv[ctx] = (two && rsv_two) ? 2'd2 : 2'(rsv_one);
+      take_shared[ctx] = rsv_new_pages[ctx] - take_rsv[ctx];
+    end
+  end
+
+  always_comb begin
+    reserve = 1'b0;
+    grow = 1'b0;
+    grow_pages = '0;
+    grow_shared = '0;
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      reserve = reserve | rsv_here[ctx];
+      if (rsv_here[ctx] && !rsv_fits[ctx]) begin
+        grow = 1'b1;
+        grow_pages = grow_pages | rsv_new_pages[ctx];
+        grow_shared = grow_shared | take_shared[ctx];
+      end
+    end
+  end
 
   // Pages are taken from the pool over the next one or two cycles. The
   // accounting above already counts them, and no word goes there before
@@ -195,15 +230,15 @@ module jmd_egress
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       alloc_left_r <= '0;
-    end else if (reserve && !rsv_fits) begin
-      alloc_left_r <= rsv_new_pages;
+    end else if (grow) begin
+      alloc_left_r <= grow_pages;
     end else if (alloc) begin
       alloc_left_r <= alloc_left_r - 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (reserve && !rsv_fits) begin
+    if (grow) begin
       alloc_ctx_r <= rsv_ctx;
     end
   end
@@ -235,9 +270,9 @@ module jmd_egress
     for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
       head_meta[ctx] = (meta_read_r && meta_read_ctx_r == CTX_W'(ctx)) ?
           meta_rdata : head_meta_r[ctx];
-      pick_req[ctx] = odd_r && room && ready_r[ctx] != '0 &&
-          (head_meta[ctx][META_HALF] ? credit_one[ctx] : credit_two[ctx]) &&
+      pick_req[ctx] = odd_r && room && ready_r[ctx] != '0 && credit_one[ctx] &&
           !flush_wait_r[ctx] && !i_ctx_flush[ctx];
+      split_req[ctx] = !second_r[ctx] && !head_meta[ctx][META_HALF] && !credit_two[ctx];
     end
   end
 
@@ -253,8 +288,27 @@ module jmd_egress
       .o_grant_valid(pick)
   );
 
-  assign unused_grant = ^pick_grant;
   assign pick_addr = {rd_page_r[pick_ctx], rd_slot_r[pick_ctx][OFFSET_W-1:0]};
+
+  // Beats of the pick. A full word on a single credit sends its low beat and
+  // keeps its place, and the pick that finds it half-sent sends the high beat.
+  assign pick_done = pick_grant & ~split_req;
+  assign pick_low  = !second_r[pick_ctx];
+  assign pick_high = !head_meta[pick_ctx][META_HALF] && !split_req[pick_ctx];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      second_r <= '0;
+    end else begin
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        if (finish && finish_ctx == CTX_W'(ctx)) begin
+          second_r[ctx] <= 1'b0;
+        end else if (pick_grant[ctx]) begin
+          second_r[ctx] <= split_req[ctx];
+        end
+      end
+    end
+  end
 
   jmd_ram_sp #(
       .DEPTH(EGR_WORDS),
@@ -320,6 +374,8 @@ module jmd_egress
       .i_pick        (pick),
       .i_pick_ctx    (pick_ctx),
       .i_pick_meta   (head_meta[pick_ctx]),
+      .i_pick_low    (pick_low),
+      .i_pick_high   (pick_high),
       .i_pick_page   (rd_page_r[pick_ctx]),
       .i_pick_slot   (rd_slot_r[pick_ctx][OFFSET_W-1:0]),
       .i_rdata       (ram_rdata),
@@ -357,7 +413,7 @@ module jmd_egress
 
       alloc_here = alloc && alloc_ctx_r == CTX_W'(ctx);
       write_here = write && wr_ctx == CTX_W'(ctx);
-      pick_here = pick && pick_ctx == CTX_W'(ctx);
+      pick_here = pick_done[ctx];
       free_here = page_free && release_ctx == CTX_W'(ctx);
 
       rsv_valid_nxt[ctx] = rsv_valid_r[ctx];
@@ -369,8 +425,9 @@ module jmd_egress
       rd_slot_nxt[ctx] = rd_slot_r[ctx];
 
       // Reservation
-      if (reserve && rsv_ctx == CTX_W'(ctx)) begin
-        rsv_slot_nxt[ctx] = rsv_fits ? rsv_slot_r[ctx] + SLOT_W'(i_rsv_words) : rsv_final_slot;
+      if (rsv_here[ctx]) begin
+        rsv_slot_nxt[ctx] = rsv_fits[ctx] ? rsv_slot_r[ctx] + SLOT_W'(i_rsv_words) :
+            rsv_final_slot[ctx];
       end
 
       // Writer
@@ -464,40 +521,40 @@ module jmd_egress
         ready_r[ctx]       <= '0;
       end
     end else begin
-      logic [PAGES_W-1:0] shared_nxt;
-      shared_nxt = shared_used_r;
       for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-        logic rsv_here;
-        logic new_pages_here;
+        logic grow_here;
         logic free_here;
-        logic free_shared;
-        rsv_here = reserve && rsv_ctx == CTX_W'(ctx);
-        new_pages_here = rsv_here && !rsv_fits;
+        logic free_shared_here;
+        grow_here = rsv_here[ctx] && !rsv_fits[ctx];
         free_here = page_free && release_ctx == CTX_W'(ctx);
-        free_shared = free_here && held_shared_r[ctx] != '0;
+        free_shared_here = free_here && held_shared_r[ctx] != '0;
 
         if (finish && finish_ctx == CTX_W'(ctx)) begin
-          shared_nxt = shared_nxt - held_shared_r[ctx];
           held_rsv_r[ctx]    <= '0;
           held_shared_r[ctx] <= '0;
           words_rsv_r[ctx]   <= '0;
           ready_r[ctx]       <= '0;
         end else begin
-          shared_nxt = shared_nxt + (new_pages_here ? PAGES_W'(take_shared) : '0) -
-              PAGES_W'(free_shared);
-          held_rsv_r[ctx] <= held_rsv_r[ctx] + (new_pages_here ? PAGES_W'(take_rsv) : '0) -
-              PAGES_W'(free_here && !free_shared);
+          held_rsv_r[ctx] <= held_rsv_r[ctx] + (grow_here ? PAGES_W'(take_rsv[ctx]) : '0) -
+              PAGES_W'(free_here && !free_shared_here);
           held_shared_r[ctx] <= held_shared_r[ctx] +
-              (new_pages_here ? PAGES_W'(take_shared) : '0) - PAGES_W'(free_shared);
-          words_rsv_r[ctx] <= words_rsv_r[ctx] + (rsv_here ? WORDS_W'(i_rsv_words) : '0) -
+              (grow_here ? PAGES_W'(take_shared[ctx]) : '0) - PAGES_W'(free_shared_here);
+          words_rsv_r[ctx] <= words_rsv_r[ctx] + (rsv_here[ctx] ? WORDS_W'(i_rsv_words) : '0) -
               WORDS_W'(release_word && release_ctx == CTX_W'(ctx));
           ready_r[ctx] <= ready_r[ctx] + WORDS_W'(write && wr_ctx == CTX_W'(ctx)) -
-              WORDS_W'(pick && pick_ctx == CTX_W'(ctx));
+              WORDS_W'(pick_done[ctx]);
         end
       end
-      shared_used_r <= shared_nxt;
+      shared_used_r <= shared_used_r - finish_shared - PAGES_W'(free_shared) +
+          PAGES_W'(grow_shared);
     end
   end
+
+  // A flushed context neither frees nor reserves in the cycle it finishes,
+  // since it has no beat in flight and takes no reservation.
+  assign free_shared = page_free && held_shared_r[release_ctx] != '0 &&
+      !(finish && finish_ctx == release_ctx);
+  assign finish_shared = finish ? held_shared_r[finish_ctx] : '0;
 
   // Shared pages are what the reserves leave of the pool
   always_comb begin
@@ -644,7 +701,42 @@ module jmd_egress
     end
   end
 
+  // Words whose every beat was picked and that are not released yet, counted
+  // a cycle after the pick like the beats in flight
+  logic [        3:0] unreleased_r[NUM_CTX];
+  logic [NUM_CTX-1:0] pick_done_q;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_done_q <= '0;
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        unreleased_r[ctx] <= '0;
+      end
+    end else begin
+      pick_done_q <= pick_done;
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        unreleased_r[ctx] <= unreleased_r[ctx] + 4'(pick_done_q[ctx]) -
+            4'(release_word && release_ctx == CTX_W'(ctx));
+      end
+    end
+  end
+
   for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_check
+    a_second_holds_word :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        second_r[ctx] |-> ready_r[ctx] != '0 && !head_meta[ctx][META_HALF]);
+    a_second_on_credit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (pick_grant[ctx] && second_r[ctx]) |-> credit_one[ctx]);
+    a_split_on_one_credit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (pick_grant[ctx] && split_req[ctx]) |-> credit_one[ctx] && !credit_two[ctx]);
+    a_release_after_pick :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (release_word && release_ctx == CTX_W'(ctx)) |-> unreleased_r[ctx] != '0);
+    a_release_every_word :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        out_idle[ctx] |-> unreleased_r[ctx] == '0);
     a_words_used_within_reserved :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         words_written_r[ctx] <= words_rsv_r[ctx]);
@@ -670,9 +762,18 @@ module jmd_egress
   // Reserves change only while their contexts are disabled, and the shared
   // total follows one cycle later, so the check skips that cycle.
   logic [RSV_SUM_W-1:0] rsv_sum_q;
+  logic [          7:0] egr_rsv_q [NUM_CTX];
 
   always_ff @(posedge i_clk) begin
     rsv_sum_q <= rsv_sum;
+    egr_rsv_q <= i_egr_rsv;
+  end
+
+  for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_reserve_check
+    a_reserve_changes_empty :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_egr_rsv[ctx] != egr_rsv_q[ctx] |->
+        held_rsv_r[ctx] == '0 && held_shared_r[ctx] == '0 && words_rsv_r[ctx] == '0);
   end
 
   a_pool_covers_entitlement :

@@ -85,7 +85,7 @@ test-top-selftest: $(BUILD)/tb_self/tb_selftest FORCE
 # is stopped after TOP_TIMEOUT seconds and fails.
 TOP_TIMEOUT := 1800
 
-define top_run
+define top_run_file
 	@mkdir -p $(@D)
 	rm -f $(@:.rc=.dat)
 	status=0; timeout $(TOP_TIMEOUT) $(BUILD)/tb_$(1)/tb +verilator+rand+reset+2 \
@@ -95,10 +95,20 @@ define top_run
 endef
 
 $(BUILD)/tb_full/runs/%.rc: $(BUILD)/tb_full/tb FORCE
-	$(call top_run,full)
+	$(call top_run_file,full)
 
 $(BUILD)/tb_reduced/runs/%.rc: $(BUILD)/tb_reduced/tb FORCE
-	$(call top_run,reduced)
+	$(call top_run_file,reduced)
+
+# Test $(2) on build $(1), judged as $(3), for fragments that keep their own
+# targets outside TOP_TESTS, such as long measurements
+define top_run
+	mkdir -p $(BUILD)/tb_$(1)/logs
+	$(BUILD)/tb_$(1)/tb $(SIM_RUN_FLAGS) +test=$(2) +verilator+coverage+file+$(BUILD)/tb_$(1)/logs/$(2).dat \
+		2>&1 | tee $(BUILD)/tb_$(1)/logs/$(2).log
+	grep -qx PASS $(BUILD)/tb_$(1)/logs/$(2).log && ! grep -q 'FAIL\|Error' $(BUILD)/tb_$(1)/logs/$(2).log \
+		|| { echo "error: $(3) failed" >&2; exit 1; }
+endef
 
 # A test passes on exit status 0 with a PASS line and no FAIL or Error line
 top_passed = read -r status < $(1) && [ "$$status" = 0 ] && grep -qx PASS $(1:.rc=.log) \

@@ -3,6 +3,7 @@
 #include <cstdint>
 #include <functional>
 #include <map>
+#include <memory>
 #include <string>
 #include <vector>
 
@@ -24,6 +25,11 @@ struct Channel {
   double h_rms = 1.0;       // rms of an H entry, 1.0 being 2048 LSBs
   bool noiseless = false;   // no noise is added to the samples
   int nv_override = -1;     // noise variance written to memory instead of the true one
+  // Fixed channel [feed][stream] in place of a drawn one, when not empty
+  std::vector<std::vector<jmd::Cplx>> h;
+  // Fixed received vectors of NR_MAX feeds, one per vector of the block, when
+  // not empty. The transmitted bits of such a block are unknown and left 0.
+  std::vector<std::vector<jmd::Cplx>> y;
 };
 
 struct Block {
@@ -122,6 +128,23 @@ class Harness {
   std::map<long, Block> blocks_;
   long next_block_ = 0;
   std::vector<uint8_t> junk_bytes(size_t n);
+};
+
+// Cycle in which each LLR vector's last LLR was accepted, for contexts whose
+// mode stays fixed while they are tracked (LLRs are counted from TKEEP)
+class VectorTimes {
+ public:
+  static std::shared_ptr<VectorTimes> attach(Harness &h);
+  void track(int ctx, int llrs_per_vector) { lpv_[ctx] = llrs_per_vector; }
+
+  std::vector<std::vector<long>> cycles;  // per context
+  std::vector<std::pair<long, int>> all;  // (cycle, context) in order
+
+ private:
+  explicit VectorTimes(int num_ctx) : cycles(num_ctx), lpv_(num_ctx, 0), llrs_(num_ctx, 0) {}
+  void beat(const Ports &p, long cycle);
+  std::vector<int> lpv_;
+  std::vector<long> llrs_;
 };
 
 // Gray-mapped bit t (MSB first) of odd PAM symbol s
