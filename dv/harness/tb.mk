@@ -141,6 +141,12 @@ $(filter $(TOP_TESTS_REDUCED:%=known-top-reduced-%),$(KNOWN_FAIL:%=known-%)): \
 		known-top-reduced-%: $(BUILD)/tb_reduced/runs/%.s$(SEED).rc
 	$(call known_verdict,test-top-reduced-$*)
 
+# A known failure among the fragments' own top-level targets runs in a
+# sub-make (the known-% rule of the Makefile), after its harness is built here
+KNOWN_OWN := $(filter-out $(TOP_TESTS:%=top-%) $(TOP_TESTS_REDUCED:%=top-reduced-%),$(filter top-%,$(KNOWN_FAIL)))
+$(patsubst %,known-%,$(filter top-reduced-%,$(KNOWN_OWN))): $(BUILD)/tb_reduced/tb
+$(patsubst %,known-%,$(filter-out top-reduced-%,$(KNOWN_OWN))): $(BUILD)/tb_full/tb
+
 # Figures: the latency and rate tests print them, and fail when a target is missed
 measure-latency: $(BUILD)/tb_full/runs/latency.s$(SEED).rc
 	grep '^latency:\|^FAIL' $(<:.rc=.log) || true
