@@ -73,18 +73,16 @@ The runs themselves (log, exit status and coverage data of each test) are in
 Results
 -------
 
-Measured by ``make coverage`` on the current tree. The 17 tests other than
-``llr_window`` passed. The test ``llr_window`` failed (its watchdog saw no
-data move for 20,000 cycles with a block of context 1 outstanding), so its
-coverage is not included. It is in ``KNOWN_FAIL``, so the target reports it
-but does not fail on it.
+Measured by ``make coverage`` on the current tree. All 28 tests of
+``TOP_TESTS`` passed, so the data of every one is merged, and the target
+passed.
 
 ======================================== ===================== =====================
 figure                                   lines                 branches
 ======================================== ===================== =====================
-each statement once, after exclusions    98.57 % (2280/2313)   97.64 % (951/974)
-each parameterization, after exclusions  98.54 % (2155/2187)   96.49 % (2750/2850)
-each parameterization, no exclusions     76.73 % (2390/3115)   94.28 % (2998/3180)
+each statement once, after exclusions    98.90 % (2343/2369)   98.06 % (958/977)
+each parameterization, after exclusions  98.71 % (2304/2334)   95.81 % (2879/3005)
+each parameterization, no exclusions     77.87 % (2541/3263)   93.79 % (3129/3336)
 ======================================== ===================== =====================
 
 The first row is the one held against the 90 % target. The last row is what
@@ -103,36 +101,36 @@ file                         lines                branches
 ``common/jmd_ram_1r1w.sv``   100.00 % (1/1)       100.00 % (4/4)
 ``common/jmd_ram_sp.sv``     100.00 % (1/1)       100.00 % (4/4)
 ``common/jmd_rr_arb.sv``     100.00 % (6/6)       100.00 % (6/6)
-``jmd_axi_rd.sv``            100.00 % (29/29)     96.67 % (29/30)
+``jmd_axi_rd.sv``            100.00 % (31/31)     96.67 % (29/30)
 ``jmd_bitonic_merge.sv``     100.00 % (2/2)       100.00 % (2/2)
-``jmd_bmrg.sv``              100.00 % (44/44)     100.00 % (28/28)
+``jmd_bmrg.sv``              100.00 % (55/55)     100.00 % (34/34)
 ``jmd_chst.sv``              100.00 % (32/32)     100.00 % (2/2)
 ``jmd_chst_bank.sv``         100.00 % (13/13)     100.00 % (18/18)
-``jmd_csr.sv``               100.00 % (102/102)   96.55 % (56/58)
+``jmd_csr.sv``               100.00 % (106/106)   98.33 % (59/60)
 ``jmd_csr_axil.sv``          100.00 % (12/12)     100.00 % (20/20)
 ``jmd_ctx.sv``               100.00 % (71/71)     91.67 % (22/24)
-``jmd_egress.sv``            100.00 % (109/109)   98.72 % (77/78)
-``jmd_egress_out.sv``        100.00 % (52/52)     100.00 % (26/26)
-``jmd_egress_pack.sv``       100.00 % (26/26)     97.22 % (35/36)
+``jmd_egress.sv``            100.00 % (137/137)   98.81 % (83/84)
+``jmd_egress_out.sv``        100.00 % (52/52)     100.00 % (22/22)
+``jmd_egress_pack.sv``       100.00 % (26/26)     100.00 % (36/36)
 ``jmd_ingress.sv``           100.00 % (102/102)   100.00 % (76/76)
 ``jmd_ingress_credit.sv``    100.00 % (53/53)     92.86 % (13/14)
 ``jmd_ingress_rx.sv``        100.00 % (17/17)     95.00 % (19/20)
 ``jmd_jobq.sv``              100.00 % (22/22)     100.00 % (14/14)
 ``jmd_jobq_ctx.sv``          100.00 % (33/33)     100.00 % (54/54)
-``jmd_lvl.sv``               100.00 % (160/160)   100.00 % (34/34)
+``jmd_lvl.sv``               100.00 % (163/163)   100.00 % (38/38)
 ``jmd_merge_cell.sv``        no line points       100.00 % (4/4)
 ``jmd_page_pool.sv``         100.00 % (21/21)     100.00 % (18/18)
-``jmd_rot.sv``               93.44 % (57/61)      100.00 % (33/33)
+``jmd_rot.sv``               96.97 % (64/66)      100.00 % (20/20)
 ``jmd_rsqrt.sv``             100.00 % (12/12)     95.83 % (23/24)
-``jmd_rsqrt_table.sv``       99.48 % (578/581)    no branch points
-``jmd_sched.sv``             98.04 % (150/153)    95.00 % (57/60)
-``jmd_sched_share.sv``       94.52 % (69/73)      86.67 % (26/30)
+``jmd_rsqrt_table.sv``       100.00 % (581/581)   no branch points
+``jmd_sched.sv``             98.04 % (150/153)    96.67 % (58/60)
+``jmd_sched_share.sv``       94.74 % (72/76)      87.50 % (28/32)
 ``jmd_soft.sv``              100.00 % (77/77)     94.00 % (47/50)
-``jmd_sqrd.sv``              95.24 % (60/63)      98.21 % (55/56)
+``jmd_sqrd.sv``              95.24 % (60/63)      100.00 % (56/56)
 ``jmd_sqrd_ctrl.sv``         100.00 % (156/156)   97.92 % (47/48)
 ``jmd_sqrd_dp.sv``           93.33 % (84/90)      100.00 % (46/46)
 ``jmd_sqrd_lane.sv``         87.76 % (43/49)      100.00 % (2/2)
-``jmd_sqrd_scalar.sv``       88.57 % (31/35)      96.43 % (27/28)
+``jmd_sqrd_scalar.sv``       94.29 % (33/35)      96.43 % (27/28)
 ``jmd_sqrd_tree.sv``         100.00 % (5/5)       no branch points
 ``jmd_sqrd_wb.sv``           100.00 % (41/41)     100.00 % (10/10)
 ``jmd_top.sv``               100.00 % (1/1)       100.00 % (2/2)
@@ -148,39 +146,27 @@ passing tests.
 ============================== ========================================== ====== ==========================
 cover point                    counts a cycle in which                    hits   tests that hit it
 ============================== ========================================== ====== ==========================
-``c_metric_saturated``         a valid survivor leaves a level stage      9090   12 tests, not smoke, burst,
-                               with metric ``METRIC_SAT``                        drain, protocol, regs
-``c_zero_column``              the QR takes a pivot whose norm is below   0      none
+``c_metric_saturated``         a valid survivor leaves a level stage      11295  20 tests
+                               with metric ``METRIC_SAT``
+``c_zero_column``              the QR takes a pivot whose norm is below   29     corner_singular
                                ``QR_RANK_MIN`` (deficient column)
-``c_bank_draining_to_loading`` a bank steps from DRAINING to LOADING      132    10 tests
-``c_axi_out_of_order``         a read burst starts before an older        214    15 tests, not latency
-                               burst has started                                 or regs
-``c_axi_interleaved``          a beat arrives while another burst is      636    11 tests
+``c_bank_draining_to_loading`` a bank steps from DRAINING to LOADING      216    17 tests
+``c_axi_out_of_order``         a read burst starts before an older        484    every test
+                               burst has started
+``c_axi_interleaved``          a beat arrives while another burst is      1888   24 tests
                                part way through
 ``c_axi_slverr``               a read beat carries SLVERR                 1      axi_error
-``c_ctx_reset_in_flight``      a context enters RESETTING with issued     1      ctx_reset
-                               vectors not yet out of ``jmd_soft``
-``c_credit_withheld``          a beat of one context leaves while         800    withhold
+``c_ctx_reset_in_flight``      a context enters RESETTING with issued     12     ctx_reset, corner_reset_access,
+                               vectors not yet out of ``jmd_soft``               corner_reset_stages
+``c_credit_withheld``          a beat of one context leaves while         2259   withhold, iso_egress_align
                                another has no LLR credit and words ready
-``c_partial_last_beat``        the last LLR beat of a block leaves with   166    12 tests
+``c_partial_last_beat``        the last LLR beat of a block leaves with   448    21 tests
                                ``TKEEP`` not all ones
 ============================== ========================================== ====== ==========================
 
 The covergroup ``cg_issue`` samples every issued vector and crosses its
-modulation, K and Nt (3 x 3 x 7 bins). 40 of the 63 combinations were issued.
-The 23 never issued are:
-
-========== ==================== ======================== ======================
-modulation K 4                  K 8                      K 16
-========== ==================== ======================== ======================
-QPSK       Nt 3, 6, 8           Nt 5, 6, 8               Nt 3, 7
-16QAM      Nt 2, 6              Nt 3, 5, 7, 8            Nt 5, 6, 7
-64QAM      Nt 6                 Nt 2, 3, 5, 7            Nt 6
-========== ==================== ======================== ======================
-
-Both gaps fail the target. A test with a rank-deficient channel (a zero column
-in ``H``) would reach ``c_zero_column``, and a test that walks the missing
-modes, one block each, would close the cross.
+modulation, K and Nt (3 x 3 x 7 bins). All 63 combinations were issued, most
+of the rare ones by ``corner_modes``.
 
 Exclusions
 ----------
@@ -192,19 +178,14 @@ if any of its points is ever hit, so a wrong reason cannot go unnoticed.
 =================================== ======= ==============================================
 exclusion                           points  reason
 =================================== ======= ==============================================
-assertion helpers                   83      code inside ```ifndef SYNTHESIS`` only feeds
-                                            assertions (79 of the points were hit)
+assertion helpers                   87      code inside ```ifndef SYNTHESIS`` only feeds
+                                            assertions (83 of the points were hit)
 ``jmd_ram_sp`` macro planning       31      constant functions called only in
                                             ``localparam`` expressions, so they run at
                                             elaboration
 ``jmd_ram_1r1w`` macro planning     17      as above
 ``jmd_bmrg`` list sizes             5       ``list_len`` and ``tree_layers``, called only
                                             in elaboration-time expressions
-``jmd_rot`` left terms              1       the arm for a term beyond the feeds is live
-                                            only in the reduced build (``TERMS`` is 9,
-                                            ``HALF_FEEDS`` is 8)
-``jmd_rot`` pair padding            1       ``PAIRS`` is 2 in the full build, so the
-                                            padding arm is live only in the reduced build
 ``jmd_cmul`` conjugate              1       ``CONJ_A`` is 0 in the only instance
 =================================== ======= ==============================================
 
@@ -217,10 +198,7 @@ the stimulus we expect would reach them:
 ================================================ ==================================================
 uncovered                                        stimulus
 ================================================ ==================================================
-``jmd_sqrd_scalar`` zero and saturated ``R_kk``, a channel with a zero column, which also hits
-``jmd_rsqrt_table`` default (input 0)            ``c_zero_column``
-``jmd_sqrd`` zero noise variance                 a descriptor with noise variance 0
-                                                 (``nv_override``)
+``jmd_sqrd_scalar`` saturated ``R_kk``           a column norm at the top of its range
 ``jmd_sqrd_scalar`` saturated sigma              a very large noise variance
 ``jmd_sqrd`` stale job                           a context reset while its QR runs
 ``jmd_rot`` saturated ``z``                      samples large against the channel
@@ -228,16 +206,13 @@ uncovered                                        stimulus
                                                  soft-output shift of 0
 ``jmd_csr`` RATE write, ``jmd_sched_share``      any test that sets ``RATE``, with enough traffic
 commit tier and bucket limits                    to fill the buckets
-``jmd_csr`` SMP_CEIL write while disabled        a register test that writes ``SMP_CEIL``
 ``jmd_ctx``, ``jmd_sched`` length fault          a block whose samples disagree with the
                                                  descriptor length
 ``jmd_axi_rd`` flush with a read outstanding     a context reset while a descriptor or channel
                                                  read is in flight
 ``jmd_ctx`` wait on ingress and egress,          resets and drains while samples are arriving
-``jmd_egress_pack``, ``jmd_ingress_rx``,         or LLRs are being packed
-``jmd_ingress_credit`` flush arms
-``jmd_sched`` abort of a running group           a context reset or fault while a group is
-                                                 being issued
+``jmd_ingress_rx``, ``jmd_ingress_credit``
+flush arms
 ``jmd_egress`` reserve sum equal to the pool     ``EGR_RSV`` settings that take every page
 ``jmd_rsqrt`` Newton-step carry,                 not analysed
 ``jmd_sqrd_ctrl`` OP_Q without last
