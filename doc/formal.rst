@@ -43,27 +43,27 @@ Every proof below is unbounded. ``abc pdr`` finds its own inductive
 invariant. The ``smtbmc`` tasks use k-induction at the depth given, which
 also covers every later cycle. No task runs in bounded mode, and a task that
 ends undecided fails ``make formal``. The times are wall-clock seconds as
-``make formal`` printed them in its summary, from a run with ``JOBS=1`` on
-the shared build machine while other jobs kept it busy (load above 20 on
-8 cores), so an idle machine is faster.
+``make formal`` printed them in its summary, from one run with ``JOBS=2`` on
+the shared build machine while other jobs kept it busy. The whole target took
+120 s there, the two Verilator builds of the SVA testbench included.
 
 ================== ================= ================================ =============== ================== ====== =======
 task               unit              sizes                            engine          depth              result seconds
 ================== ================= ================================ =============== ================== ====== =======
-fifo-flops         jmd_fifo          DEPTH 4, WIDTH 8 (flops)         abc pdr         unbounded          proved 19
-fifo-ram           jmd_fifo          DEPTH 4, WIDTH 1025 (RAM)        smtbmc bitwuzla unbounded, k = 1   proved 160
-arb-n4             jmd_rr_arb        N 4                              abc pdr         unbounded          proved 1
-arb-n3             jmd_rr_arb        N 3                              abc pdr         unbounded          proved 1
-pool-pages8        jmd_page_pool     8 pages, 4 owners, 1 free port   smtbmc bitwuzla unbounded, k = 1   proved 156
-pool-pages4_ports2 jmd_page_pool     4 pages, 2 owners, 2 free ports  smtbmc yices    unbounded, k = 1   proved 26
-bank-stores3       jmd_chst_bank     3 stores                         abc pdr         unbounded          proved 1
-merge-n2_keep4     jmd_bitonic_merge N 2, KEEP 4, no register         smtbmc yices    unbounded, k = 4   proved 1
+fifo-flops         jmd_fifo          DEPTH 4, WIDTH 8 (flops)         abc pdr         unbounded          proved 4
+fifo-ram           jmd_fifo          DEPTH 4, WIDTH 1025 (RAM)        smtbmc bitwuzla unbounded, k = 1   proved 55
+arb-n4             jmd_rr_arb        N 4                              abc pdr         unbounded          proved 0
+arb-n3             jmd_rr_arb        N 3                              abc pdr         unbounded          proved 0
+pool-pages8        jmd_page_pool     8 pages, 4 owners, 1 free port   smtbmc bitwuzla unbounded, k = 1   proved 42
+pool-pages4_ports2 jmd_page_pool     4 pages, 2 owners, 2 free ports  smtbmc yices    unbounded, k = 1   proved 8
+bank-stores3       jmd_chst_bank     3 stores                         abc pdr         unbounded          proved 0
+merge-n2_keep4     jmd_bitonic_merge N 2, KEEP 4, no register         smtbmc yices    unbounded, k = 4   proved 0
 merge-n4_keep4     jmd_bitonic_merge N 4, KEEP 4, one register        smtbmc yices    unbounded, k = 4   proved 1
-merge-n4_keep8     jmd_bitonic_merge N 4, KEEP 8, two registers       smtbmc yices    unbounded, k = 4   proved 4
-merge-n8_keep8     jmd_bitonic_merge N 8, KEEP 8, two registers       smtbmc yices    unbounded, k = 4   proved 107
-merge-n8_keep16    jmd_bitonic_merge N 8, KEEP 16, one register       smtbmc yices    unbounded, k = 4   proved 24
-merge-n16_keep16   jmd_bitonic_merge N 16, KEEP 16, two registers     smtbmc yices    unbounded, k = 4   proved 162
-axi-ctx4           jmd_axi_rd        reduced build (4 contexts), 8    smtbmc bitwuzla unbounded, k = 1   proved 52
+merge-n4_keep8     jmd_bitonic_merge N 4, KEEP 8, two registers       smtbmc yices    unbounded, k = 4   proved 2
+merge-n8_keep8     jmd_bitonic_merge N 8, KEEP 8, two registers       smtbmc yices    unbounded, k = 4   proved 1
+merge-n8_keep16    jmd_bitonic_merge N 8, KEEP 16, one register       smtbmc yices    unbounded, k = 4   proved 4
+merge-n16_keep16   jmd_bitonic_merge N 16, KEEP 16, two registers     smtbmc yices    unbounded, k = 4   proved 18
+axi-ctx4           jmd_axi_rd        reduced build (4 contexts), 8    smtbmc bitwuzla unbounded, k = 1   proved 7
                                      trackers, 2-bit tag
 ================== ================= ================================ =============== ================== ====== =======
 
