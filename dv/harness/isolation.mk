@@ -1,8 +1,8 @@
 # Isolation tests of jmd_top. The short ones run in `make test`; the long
 # measurements run through measure-isolation, which prints their figures.
 
-TOP_TESTS += iso_egress_align iso_short_last
-TOP_TESTS_REDUCED += iso_egress_align iso_short_last
+TOP_TESTS += iso_egress_align iso_short_last iso_egr_rsv
+TOP_TESTS_REDUCED += iso_egress_align iso_short_last iso_egr_rsv
 
 ISO_MEASURE := iso_mixed16 iso_fairness iso_fairness_odd iso_committed iso_qr_share iso_latency_loaded
 

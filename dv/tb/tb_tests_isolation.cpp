@@ -590,7 +590,6 @@ void test_iso_short_last(Harness &h) {
 
 // EGR_RSV writes below the minimum of the mode in force or pending, or past the pool
 void test_iso_egr_rsv(Harness &h) {
-  constexpr uint32_t kRsvErr = 1u << 5;
   h.start();
   const int c = 0;
   const uint32_t base = reg::ctx(c, 0);
@@ -600,12 +599,12 @@ void test_iso_egr_rsv(Harness &h) {
     const uint32_t before = h.regs.read(base + reg::kEgrRsv);
     h.regs.write(base + reg::kEgrRsv, value);
     const uint32_t after = h.regs.read(base + reg::kEgrRsv);
-    const uint32_t event = h.regs.read(base + reg::kEvent) & kRsvErr;
+    const uint32_t event = h.regs.read(base + reg::kEvent) & reg::kEvtRsvErr;
     std::printf("egr_rsv: %s: wrote %s over %s, reads %s, EVENT.RSV_ERR %d\n", what.c_str(), hex(value).c_str(),
                 hex(before).c_str(), hex(after).c_str(), event ? 1 : 0);
     if (accept && (after != value || event)) h.env.fail("EGR_RSV write refused: " + what);
     if (!accept && (after != before || !event)) h.env.fail("EGR_RSV write not refused with RSV_ERR: " + what);
-    if (event) h.regs.write(base + reg::kEvent, kRsvErr);
+    if (event) h.regs.write(base + reg::kEvent, reg::kEvtRsvErr);
   };
 
   // Nt 8 64QAM in force while disabled needs 3 pages
@@ -629,17 +628,19 @@ void test_iso_egr_rsv(Harness &h) {
   attempt(uint32_t(min_reserve(light)) | 0x20000, true, "the minimum of the light mode");
   h.regs.write(base + reg::kRingProd, 1);
   h.regs.write(base + reg::kCfg, h.cfg_word(heavy));
-  h.regs.write(base + reg::kCfgCommit, 1);
-  h.expect_reg(base + reg::kCfgStatus, 1 | 1u << 16, "CFG_STATUS with a descriptor outstanding while disabled");
-  // The commit itself needs the reserve; the light minimum must be below the heavy one for this step
+  // Only the full build has a mode whose minimum is above the light one
   if (min_reserve(light) < need) {
+    h.regs.write(base + reg::kCfgCommit, 1);
     h.expect_reg(base + reg::kEvent, reg::kEvtCfgErr, "EVENT after a commit above the reserve");
+    h.expect_reg(base + reg::kCfgStatus, 0, "CFG_STATUS after a commit above the reserve");
     h.regs.write(base + reg::kEvent, reg::kEvtCfgErr);
     attempt(uint32_t(need) | 0x20000, true, "the minimum of the heavy mode");
-    h.regs.write(base + reg::kCfgCommit, 1);
-    h.expect_reg(base + reg::kCfgStatus, 1 | 1u << 16, "CFG_STATUS after the heavy commit");
-    attempt(uint32_t(min_reserve(light)) | 0x20000, false, "below the minimum of the pending mode");
   }
+  h.regs.write(base + reg::kCfgCommit, 1);
+  h.expect_reg(base + reg::kCfgStatus, 1 | 1u << 16, "CFG_STATUS with a descriptor outstanding while disabled");
+  h.expect_reg(base + reg::kCfgActive, h.cfg_word(light), "CFG_ACTIVE while the heavy mode is pending");
+  if (min_reserve(light) < need)
+    attempt(uint32_t(min_reserve(light)) | 0x20000, false, "below the minimum of the pending mode");
   h.regs.write(base + reg::kRingProd, 0);
   h.regs.write(base + reg::kCfg, h.cfg_word(heavy));
   h.regs.write(base + reg::kCfgCommit, 1);
