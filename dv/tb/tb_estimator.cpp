@@ -1,6 +1,8 @@
 // Channel estimator: descriptors and channel blocks in memory, doorbells by register
 #include "tb_estimator.h"
 
+#include <iterator>
+
 #include "tb_regs.h"
 
 namespace tb {
@@ -30,11 +32,23 @@ uint64_t Estimator::place_channel(int ctx, const std::vector<uint8_t> &bytes) {
   Ctx &x = ctx_[ctx];
   const uint64_t size = (bytes.size() + 15) & ~uint64_t(15);
   // Now and then start just below a 4 KB line so the fetch must be split
-  if (env_.chance(0.25)) {
-    const uint64_t line = (x.channel_cursor | 0xFFF) + 1;
-    if (size > 16) x.channel_cursor = line - 16 * uint64_t(env_.uniform(1, int(size / 16) - 1));
+  if (env_.chance(0.25) && size > 16) {
+    uint64_t line = (x.channel_cursor | 0xFFF) + 1;
+    const uint64_t back = 16 * uint64_t(env_.uniform(1, int(size / 16) - 1));
+    // The cursor can already lie closer to the line than that, and starting
+    // there would overwrite the tail of the previous block, so we use the next line.
+    if (line - back < x.channel_cursor) line += 0x1000;
+    x.channel_cursor = line - back;
   }
   const uint64_t addr = x.channel_cursor;
+
+  // No overlap with a block placed before
+  const auto next = channels_.lower_bound(addr);
+  if (next != channels_.end() && next->first < addr + size)
+    env_.fail("channel block at " + hex(addr) + " runs into the block at " + hex(next->first));
+  if (next != channels_.begin() && std::prev(next)->second.end > addr)
+    env_.fail("channel block at " + hex(addr) + " starts inside the block at " + hex(std::prev(next)->first));
+
   memory_.write(addr, bytes);
   channels_[addr] = Region{addr + size, ctx};
   x.channel_cursor = addr + size + 16 * uint64_t(env_.uniform(0, 3));

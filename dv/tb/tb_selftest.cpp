@@ -2,6 +2,7 @@
 #include <cstdio>
 #include <cstring>
 #include <string>
+#include <vector>
 
 #include "tb_harness.h"
 #include "tb_standin.h"
@@ -27,6 +28,37 @@ Outcome run(const std::string &test, uint64_t seed, const jmd::Build &build, tb:
   }
 }
 
+// Channel blocks placed one after another keep their bytes, 4 KB splits included. We
+// use the largest block, whose split start reaches furthest back from the line.
+std::string placement(uint64_t seed) {
+  tb::StandIn device(jmd::Build::full());
+  tb::Harness h(device, "placement", seed, jmd::Build::full());
+  struct Placed {
+    uint64_t addr;
+    std::vector<uint8_t> bytes;
+  };
+  std::vector<Placed> placed;
+  int split = 0;
+  try {
+    for (int n = 0; n < 5000; n++) {
+      std::vector<uint8_t> bytes(16 + 4 * 16 * 8);
+      for (auto &b : bytes) b = uint8_t(h.env.rng()());
+      const uint64_t addr = h.est.place_channel(0, bytes);
+      if (addr >> 12 != (addr + bytes.size() - 1) >> 12) split++;
+      placed.push_back({addr, std::move(bytes)});
+    }
+  } catch (const tb::Failure &f) {
+    return f.what();
+  }
+
+  for (const Placed &p : placed)
+    for (size_t i = 0; i < p.bytes.size(); i++)
+      if (h.memory.byte(p.addr + i) != p.bytes[i])
+        return "channel block at " + tb::hex(p.addr) + " changed at byte " + std::to_string(i);
+  if (split < 100) return "only " + std::to_string(split) + " of 5000 channel blocks cross a 4 KB line";
+  return "";
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -47,6 +79,10 @@ int main(int argc, char **argv) {
       if (!r.passed) bad++;
     }
   }
+
+  const std::string placed = placement(seed);
+  std::printf("info: channel block placement: %s\n", placed.empty() ? "intact" : placed.c_str());
+  if (!placed.empty()) bad++;
 
   // Planted flaws must each be caught with the right complaint
   struct Case {
