@@ -66,8 +66,6 @@ elab-%: FORCE
 KNOWN_FAIL :=
 # Under load the bound from the last sample beat includes the wait for another context's group
 KNOWN_FAIL += top-iso_latency_loaded
-# Wrong LLRs beside a context of one-vector blocks on the full build
-KNOWN_FAIL += top-iso_qr_share
 
 test: $(patsubst %,test-%,$(filter-out $(KNOWN_FAIL),$(TESTS))) known-fail
 
