@@ -22,41 +22,20 @@ negative() {
 
 case $mode in
   synth)
-    # A path from a unit's output into its neighbour's input misses when the
-    # two port paths together give less slack than the budgets they assumed
-    # for each other: 2500 ps + 100 ps of wire - 165 ps - 128 ps.
-    port_margin=2307
-    worst_output=
-    worst_input=
-    printf '%-16s %8s %6s %10s %8s %8s %8s  %s\n' run cells macros area_um2 slack_ps \
-      input_ps output_ps "worst path"
+    printf '%-16s %8s %6s %10s %8s  %s\n' run cells macros area_um2 slack_ps "worst path"
     for work in "$@"; do
       log=$work/sta.log
       [[ -f $log ]] || { echo "error: $log missing" >&2; exit 1; }
       cells=$(figure "$log" cells)
       macros=$(figure "$log" macros)
       area=$(figure "$log" area)
-      read -r slack path < <(figure "$log" "worst path")
-      read -r input_slack _ < <(figure "$log" "input path")
-      read -r output_slack _ < <(figure "$log" "output path")
-      for value in "$slack" "$input_slack" "$output_slack"; do
-        [[ $value =~ ^-?[0-9.]+$ || $value == none ]] || { echo "error: bad slack in $log" >&2; exit 1; }
-      done
-      printf '%-16s %8s %6s %10s %8s %8s %8s  %s\n' "$(basename "$work")" "$cells" "$macros" "$area" \
-        "$slack" "$input_slack" "$output_slack" "$path"
+      worst=$(figure "$log" "worst path")
+      slack=${worst%% *}
+      [[ $slack =~ ^-?[0-9.]+$ ]] || { echo "error: no slack in $log" >&2; exit 1; }
+      printf '%-16s %8s %6s %10s %8s  %s\n' "$(basename "$work")" "$cells" "$macros" "$area" \
+        "$slack" "${worst#* }"
       if negative "$slack"; then status=1; fi
-      if [[ $input_slack != none ]] && { [[ -z $worst_input ]] || negative "$input_slack - $worst_input"; }; then
-        worst_input=$input_slack
-      fi
-      if [[ $output_slack != none ]] && { [[ -z $worst_output ]] || negative "$output_slack - $worst_output"; }; then
-        worst_output=$output_slack
-      fi
     done
-    if (( $# > 1 )); then
-      margin=$(awk -v a="$worst_input" -v b="$worst_output" -v m=$port_margin 'BEGIN { printf "%.1f", a + b - m }')
-      echo "between units: worst input $worst_input ps + worst output $worst_output ps leaves $margin ps"
-      if negative "$margin"; then status=1; fi
-    fi
     ;;
 
   layout)

@@ -26,17 +26,26 @@ SYN_PARAMS_reduced_jmd_cmul := $(SYN_PARAMS_full_jmd_cmul)
 # Units and parts laid out from the reduced build
 SYN_PNR_UNITS ?= jmd_ctx jmd_csr jmd_sched jmd_soft jmd_chst jmd_jobq jmd_ingress jmd_egress
 
-.PHONY: synth syn-stage pnr pnr-report gate-reset gate-reset-top
+.PHONY: synth synth-report syn-stage pnr pnr-report gate-reset gate-reset-top
 
 # Full build: every unit, the level stage and the glue, then the table
-synth: $(SYN_UNITS:%=synth-%) synth-glue
-	syn/report.sh synth $(SYN_UNITS:%=$(SYN_WORK)/full-%) $(SYN_WORK)/full-glue
+synth: $(SYN_UNITS:%=synth-%) synth-glue synth-report
+
+synth-report: FORCE
+	status=0; \
+	syn/report.sh synth $(SYN_UNITS:%=$(SYN_WORK)/full-%) $(SYN_WORK)/full-glue || status=1; \
+	syn/ports.py rtl/jmd_top.sv $(SYN_UNITS:%=$(SYN_WORK)/full-%/sta.log) || status=1; \
+	exit $$status
 
 syn-stage: synth-jmd_level
 	syn/report.sh synth $(SYN_WORK)/full-jmd_level
 
 $(SYN_UNITS:%=synth-%) $(SYN_PARTS:%=synth-%): synth-%: FORCE
 	syn/flow.sh synth $(SYN_WORK)/full-$* $* rtl/jmd_full.f "$(SYN_PARAMS_full_$*)"
+
+# Timing again on the netlists already there, after an SDC change
+$(SYN_UNITS:%=sta-%): sta-%: FORCE
+	syn/flow.sh sta $(SYN_WORK)/full-$* $* rtl/jmd_full.f "$(SYN_PARAMS_full_$*)"
 
 synth-glue: FORCE
 	syn/flow.sh synth $(SYN_WORK)/full-glue jmd_top rtl/jmd_full.f "" "$(SYN_UNITS)"

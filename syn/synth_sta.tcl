@@ -14,6 +14,8 @@ if { [llength $reset_port] > 0 } {
   set_false_path -from $reset_port
 }
 
+puts "design: $::env(JMD_DESIGN)"
+
 # Size, without the black boxes of the glue run
 set cells [get_cells -quiet -filter {ref_name !~ jmd_*} *]
 set area 0.0
@@ -37,10 +39,21 @@ proc worst_path { args } {
     [get_full_name [get_property $path startpoint]] -> [get_full_name [get_property $path endpoint]]"
 }
 
-# Port paths
-# A port path with little slack holds logic that the neighbour's own budget
-# does not expect, so the two are checked together in the report.
-set data_inputs [delete_from_list [all_inputs] [get_ports {i_clk i_rst_n}]]
 puts "worst path: [worst_path]"
-puts "input path: [worst_path -from $data_inputs]"
-puts "output path: [worst_path -to [all_outputs]]"
+
+# Port paths, worst bit of each port
+# A port path with little slack holds logic that the neighbour's budget does
+# not expect, so syn/ports.py checks the two sides of every connection
+# together.
+set names {}
+foreach port [concat [all_inputs] [all_outputs]] {
+  lappend names [regsub {\[[0-9]+\]$} [get_full_name $port] {}]
+}
+foreach name [lsort -unique $names] {
+  if { $name in {i_clk i_rst_n} } {
+    continue
+  }
+  set ports [get_ports $name]
+  set from_to [expr {[get_property [lindex $ports 0] direction] eq "input" ? "-from" : "-to"}]
+  puts "port: $name [lindex [worst_path $from_to $ports] 0]"
+}
