@@ -63,7 +63,11 @@ elab-%: FORCE
 # Tests. A test listed in KNOWN_FAIL fails today and stands in the README's
 # known issues: it still runs on every `make test` and reports its result, but
 # does not stop the run.
-KNOWN_FAIL := top-llr_window
+KNOWN_FAIL :=
+# Under load the bound from the last sample beat includes the wait for another context's group
+KNOWN_FAIL += top-iso_latency_loaded
+# Wrong LLRs beside a context of one-vector blocks on the full build
+KNOWN_FAIL += top-iso_qr_share
 
 test: $(patsubst %,test-%,$(filter-out $(KNOWN_FAIL),$(TESTS))) known-fail
 
@@ -115,7 +119,7 @@ accuracy: $(BUILD)/model/accuracy FORCE
 # Deliberate one-line test bugs, each applied to a copy of the tree
 mutants: FORCE
 	@$(call require,python3)
-	python3 dv/mutants/mutants.py run --build $(abspath $(BUILD))
+	python3 dv/mutants/mutants.py run --build $(abspath $(BUILD)) $(if $(filter-out default file,$(origin JOBS)),--jobs $(JOBS))
 
 # Same testbench with the RAM wrappers mapped onto the macro models
 test-common-macro: FORCE

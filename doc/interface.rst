@@ -148,8 +148,14 @@ The master only reads and has no write channels. It keeps eight trackers and
 uses the tracker index as ``ARID``, so at most eight reads are outstanding and
 each ID is used by one read at a time. Responses may return in any order and
 read data may interleave across IDs. A burst never crosses a 4 KB boundary and
-is split there. At most ``AXI_LIMIT`` reads (default 2) are outstanding for
-one context. Every address is a multiple of 16.
+is split there. Every address is a multiple of 16.
+
+At most ``AXI_LIMIT`` reads (default 2) are outstanding for one context. A
+read counts from the cycle the master takes it until its last beat has been
+accepted, and a new read is taken only while the count is below the limit in
+force in that cycle. A limit lowered below the reads in flight stops the
+context's new reads at once. The reads in flight complete normally, and the
+context takes its next read once its count has fallen below the new limit.
 
 An SLVERR or DECERR on any beat of a read faults the read's context
 (``FAULT.AXI_ERR``). The rest of that burst is accepted and discarded, no
@@ -243,13 +249,23 @@ o_lab_valid     1      out abort of the context's open block
 o_lab_ctx       CTX_W  out context
 =============== ====== === ===============================================
 
-One credit is one beat. A context sends a beat only with a credit. The count
+One credit is one beat. A context sends a beat only with a credit, and a
+context that holds a single credit sends its next beat without waiting for a
+second one, so a sink may grant one beat at a time and wait for it. Beats of
+other contexts can pass between any two beats of a context, so a context that
+receives its credits one at a time does not hold back the others. The count
 per context is 16 bits, and a sink must not grant more than 65535 beats
-ahead. A context reset keeps the credit count. When a context reset or a drain
-completes, after the context's last beat has been accepted, the block sends
-one abort for that context. The sink discards any block it has opened for the
-context, since that block will never end, and returns credits for the
-discarded beats as it normally would.
+ahead. A context reset keeps the credit count.
+
+When a context reset or a drain completes, after the context's last beat has
+been accepted, the block sends one abort for that context. A drain completes
+only after every beat of its blocks has left, so it waits for the credits
+those beats need. A reset can cut the open block after any beat. The beats
+that do leave are the first beats of the block in order and without a gap,
+and no beat of the context leaves after the abort until the context is enabled
+again. No credit is spent on a discarded beat. The sink discards any block it
+has opened for the context, since that block will never end, and returns
+credits for the discarded beats as it normally would.
 
 AXI4-Lite registers
 -------------------
@@ -282,8 +298,12 @@ The slave takes one write and one read at a time. A write needs both its
 address and data, in either order. Responses are always OKAY. Reads of
 unmapped addresses return 0, and writes to them or to read-only fields are
 ignored. Byte strobes are honoured only as a whole: a write with ``WSTRB``
-other than ``4'hF`` is ignored. A read and a write accepted in the same cycle
-are both done, and the read returns the value before the write.
+other than ``4'hF`` is ignored. A write is performed in the cycle after the
+later of its address and data has been accepted, or later if the previous
+write's response has not been taken yet, and takes effect from the cycle after
+that. A read returns the registers as they are in the cycle after
+its address has been accepted. A read and a write accepted in the same cycle
+therefore meet in one cycle, and the read returns the value before the write.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -330,7 +350,7 @@ offset  name         type fields
 0x40    CTX_CMD      WO   [0] ENABLE, [1] DRAIN, [2] RESET
 0x44    CTX_STATE    RO   [2:0] state, [11:8] epoch
 0x48    FAULT        RO   [0] AXI_ERR, [1] DESC_ERR, [2] RING_ERR, [3] LEN_ERR
-0x4C    EVENT        W1C  [0] FAULT, [1] RESET_DONE, [2] DRAIN_DONE, [3] CFG_ERR, [4] CFG_BUSY
+0x4C    EVENT        W1C  [0] FAULT, [1] RESET_DONE, [2] DRAIN_DONE, [3] CFG_ERR, [4] CFG_BUSY, [5] RSV_ERR
 0x50    EVENT_EN     RW   enables of the EVENT bits
 0x54    STAT_VEC     RO   vectors detected
 0x58    STAT_BLK     RO   blocks whose last LLR beat has left
@@ -395,7 +415,12 @@ context's sample and egress space, sends a sample-credit clear and an LLR
 abort, sets ``RING_PROD`` and ``RING_CONS`` to 0, clears FAULT and any pending
 configuration, and returns the context to DISABLED with ``EVENT.DRAIN_DONE`` or
 ``EVENT.RESET_DONE``. Configuration in force, shares, reserves and statistics
-are kept. A command that does not apply to the current state is ignored.
+are kept. A command that does not apply to the state in the cycle its write
+is performed is ignored. That is the state a read accepted together with the
+write returns. For example, ``ENABLE`` written while a reset is in its last
+RESETTING cycle is ignored, even though the context is DISABLED one cycle
+later. A ``DRAIN`` that applies still gives way to a fault raised in that cycle
+or the next one.
 
 A fault moves RUNNING or DRAINING to FAULTED, sets the cause in ``FAULT`` and
 sets ``EVENT.FAULT``. Only that context stops.
@@ -410,22 +435,69 @@ shared by weighted deficit round robin in proportion to ``WEIGHT``. A context
 above its ceiling share is not served. The QR engine is shared by the same
 rules in its own account, charged with the QR cycles each job takes.
 
+``RATE[7:0]`` holds the committed share ``R`` and ``RATE[23:16]`` the ceiling
+share ``C``, both in 1/256 of the vector slots and of the QR engine cycles. A
+value of 0 means no commitment or no ceiling. For example, software writes
+``R = 64`` for 25%.
+
+============================= ==========================================================
+share                         guarantee
+============================= ==========================================================
+committed slots (``R > 0``)   at least ``R/256`` of the slots in every window of 16,384
+                              cycles (4,096 slots) while the context has an eligible group
+committed QR time (``R > 0``) at least ``R/256`` of the engine cycles over a run while the
+                              context has a QR job it can start. A 16,384-cycle window can
+                              fall short by up to two jobs.
+ceiling (``C > 0``)           at most ``C/256`` of the slots plus 48 (a burst of two groups
+                              and the group in progress), and of the QR cycles plus 2,048
+                              and the job in progress
+============================= ==========================================================
+
+Groups are never split, so a committed context can wait for another
+context's group of up to 16 vectors. To make up for this within every
+window, the committed account fills at ``(R + 1.5)/256``, and a context that
+always has work gets up to that much from its commitment (25.6% for
+``R = 64``). The slot guarantee holds while the committed shares of all
+contexts add up to at most 192 (75%) and ``C`` is 0 or at least ``R + 2``.
+A context gets its committed share or its weighted share of what the
+committed contexts leave, whichever is larger.
+
 Egress space
 ~~~~~~~~~~~~
 
 The egress memory holds 1024 words of 256 bits in 64 pages of 16 words.
 Each context holds ``EGR_RSV`` reserve pages, and may take shared pages up to
-its ceiling. The sum of all contexts' reserves must not exceed 64 pages; an
-``EGR_RSV`` write that would exceed it is ignored. A group takes
-``ceil(L Nt 2 b / 32)`` words (``L`` vectors) and starts on a fresh word. The
-minimum reserve for a mode is ``ceil(G / 16) + 1`` pages, where ``G`` is the
-words of a 16-vector group in that mode, so that a group can be placed at any
-alignment.
+its ceiling. A group takes ``ceil(L Nt 2 b / 32)`` words (``L`` vectors) and
+starts on a fresh word. The minimum reserve for a mode is ``ceil(G / 16) + 1``
+pages, where ``G = Nt b`` is the words of a 16-vector group in that mode, so
+that a group can be placed at any alignment. For example, Nt 8 with 64QAM has
+``G = 24`` and needs 3 pages, and every mode with ``G`` up to 16 needs 2.
+
+The reserve of a context always covers its configuration in force and its
+pending one. A commit is checked against the reserve (see `Configuration
+commit`_), and an ``EGR_RSV`` write while the context is DISABLED is
+rejected, with ``EVENT.RSV_ERR`` set and both fields of ``EGR_RSV`` left as
+they were, when either
+
+* the sum of all contexts' reserves would exceed 64 pages, or
+* the new reserve is below the minimum of ``CFG_ACTIVE``, or below the minimum
+  of the pending configuration while ``CFG_STATUS.PENDING`` is set.
+
+To move a context to a mode with a smaller minimum and then lower its
+reserve, software commits the new mode first and writes ``EGR_RSV`` once the
+mode is in force. An ``EGR_RSV`` write while the context is not DISABLED is
+ignored without an event, like the other fields written only while disabled.
 
 Interrupt
 ~~~~~~~~~
 
-``o_irq`` is the OR over contexts of ``EVENT & EVENT_EN``.
+``o_irq`` is the OR over contexts of ``EVENT & EVENT_EN``, and is high in
+exactly the cycles in which ``IRQ_STATUS`` is nonzero. An event bit is set
+from the cycle after its cause: ``RESET_DONE`` and ``DRAIN_DONE`` one cycle
+after ``CTX_STATE`` first shows DISABLED, ``FAULT`` one cycle after it first
+shows FAULTED, and ``CFG_ERR``, ``CFG_BUSY`` and ``RSV_ERR`` from the cycle in
+which the write that raised them takes effect. ``IRQ_STATUS`` follows
+``EVENT`` and ``EVENT_EN`` in the same cycle.
 
 Concurrent requests
 ~~~~~~~~~~~~~~~~~~~
@@ -442,6 +514,11 @@ CTX_CMD RESET while the context's QR job runs            the job finishes and is
 CTX_CMD RESET in the cycle a fault is raised             the reset wins, FAULT is cleared at completion
 Two contexts' credit messages                            ``i_lcr`` takes one per cycle
 A fault on a context already FAULTED                     cause bits accumulate, one event
+CTX_CMD written in the cycle before the state changes    judged against the state of the write's
+                                                         cycle (see `Contexts`_)
+EGR_RSV write while a commit is pending                  checked against the larger of the
+                                                         minimums of the configuration in
+                                                         force and the pending one
 ======================================================== ======================================
 
 Arithmetic
