@@ -408,6 +408,10 @@ module jmd_bmrg
 
   a_head_lead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_head_valid |-> ##HEAD_LEAD i_valid);
+  a_head_z_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_beats_r != '0 |-> $stable(
+      i_head_z
+  ));
   a_child_lead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> $past(
       i_head_valid, HEAD_LEAD
