@@ -147,7 +147,10 @@ def draw(args):
             if (f"rtl/{name}", str(number)) not in taken:
                 pools[kind].append(f"rtl/{name}:{number}")
     os.makedirs(args.build, exist_ok=True)
-    next_id = len(rows) + 1
+    # Numbers of rows that left the table are not given out again
+    with open(TABLE) as handle:
+        numbers = [int(n) for n in re.findall(r"\bM(\d+)\b", handle.read())]
+    next_id = max(numbers, default=0) + 1
     for kind in ("control", "datapath"):
         for entry in shuf(pools[kind], args.count // 2, f"{args.seed}-{kind}", args.build):
             path, number = entry.rsplit(":", 1)

@@ -6,7 +6,8 @@ the tree once per row, applies the change to the copy and runs the row's test
 there, and the RTL in `rtl/` is never edited.
 
 The 30 rows were drawn once with `shuf` (`mutants.py draw`, half of them from
-control logic) and the table was committed before the first run. A row leaves
+control logic) and the table was committed before the first run. M02 and M23
+have left it since, because RTL edits removed their lines. A row leaves
 the table only when it no longer builds or its line is gone, and its reason is
 then written below the header as a line starting with `# Left the table:`. A
 new draw only adds rows. When an RTL edit moves a line, the
