@@ -34,8 +34,6 @@ UNIT_TESTS := common common-macro chst rot soft pool axi csr sched ctx
 KNOWN_FAIL :=
 # Under load the bound from the last sample beat includes the wait for another context's group
 KNOWN_FAIL += top-iso_latency_loaded
-# Wrong LLRs beside a context of one-vector blocks on the full build
-KNOWN_FAIL += top-iso_qr_share
 
 # C++ testbenches: a fragment dv/harness/*.mk or dv/unit/*/*.mk adds names to
 # HARNESS_TESTS and a test-<name> rule for each. The other harness fragments
