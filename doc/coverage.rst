@@ -73,16 +73,16 @@ The runs themselves (log, exit status and coverage data of each test) are in
 Results
 -------
 
-Measured by ``make coverage`` on the current tree. All 28 tests of
+Measured by ``make coverage`` on the current tree. All 29 tests of
 ``TOP_TESTS`` passed, so the data of every one is merged, and the target
 passed.
 
 ======================================== ===================== =====================
 figure                                   lines                 branches
 ======================================== ===================== =====================
-each statement once, after exclusions    98.90 % (2343/2369)   98.06 % (958/977)
-each parameterization, after exclusions  98.71 % (2304/2334)   95.81 % (2879/3005)
-each parameterization, no exclusions     77.87 % (2541/3263)   93.79 % (3129/3336)
+each statement once, after exclusions    98.90 % (2343/2369)   98.16 % (959/977)
+each parameterization, after exclusions  98.71 % (2304/2334)   95.84 % (2880/3005)
+each parameterization, no exclusions     77.87 % (2541/3263)   93.82 % (3130/3336)
 ======================================== ===================== =====================
 
 The first row is the one held against the 90 % target. The last row is what
@@ -109,7 +109,7 @@ file                         lines                branches
 ``jmd_csr.sv``               100.00 % (106/106)   98.33 % (59/60)
 ``jmd_csr_axil.sv``          100.00 % (12/12)     100.00 % (20/20)
 ``jmd_ctx.sv``               100.00 % (71/71)     91.67 % (22/24)
-``jmd_egress.sv``            100.00 % (137/137)   98.81 % (83/84)
+``jmd_egress.sv``            100.00 % (137/137)   100.00 % (84/84)
 ``jmd_egress_out.sv``        100.00 % (52/52)     100.00 % (22/22)
 ``jmd_egress_pack.sv``       100.00 % (26/26)     100.00 % (36/36)
 ``jmd_ingress.sv``           100.00 % (102/102)   100.00 % (76/76)
@@ -146,14 +146,14 @@ passing tests.
 ============================== ========================================== ====== ==========================
 cover point                    counts a cycle in which                    hits   tests that hit it
 ============================== ========================================== ====== ==========================
-``c_metric_saturated``         a valid survivor leaves a level stage      11295  20 tests
+``c_metric_saturated``         a valid survivor leaves a level stage      11319  21 tests
                                with metric ``METRIC_SAT``
 ``c_zero_column``              the QR takes a pivot whose norm is below   29     corner_singular
                                ``QR_RANK_MIN`` (deficient column)
-``c_bank_draining_to_loading`` a bank steps from DRAINING to LOADING      216    17 tests
-``c_axi_out_of_order``         a read burst starts before an older        484    every test
+``c_bank_draining_to_loading`` a bank steps from DRAINING to LOADING      217    18 tests
+``c_axi_out_of_order``         a read burst starts before an older        485    28 tests, not regs
                                burst has started
-``c_axi_interleaved``          a beat arrives while another burst is      1888   24 tests
+``c_axi_interleaved``          a beat arrives while another burst is      1903   24 tests
                                part way through
 ``c_axi_slverr``               a read beat carries SLVERR                 1      axi_error
 ``c_ctx_reset_in_flight``      a context enters RESETTING with issued     12     ctx_reset, corner_reset_access,
@@ -213,7 +213,6 @@ commit tier and bucket limits                    to fill the buckets
 ``jmd_ctx`` wait on ingress and egress,          resets and drains while samples are arriving
 ``jmd_ingress_rx``, ``jmd_ingress_credit``
 flush arms
-``jmd_egress`` reserve sum equal to the pool     ``EGR_RSV`` settings that take every page
 ``jmd_rsqrt`` Newton-step carry,                 not analysed
 ``jmd_sqrd_ctrl`` OP_Q without last
 ``jmd_sched_share`` weight 0 or above 16         not reachable from ``jmd_top``, because the
