@@ -50,7 +50,7 @@ Findings
      - serious
      - Egress space is reserved, counted and released in words, each group
        rounded up to whole words.
-     - No directed test of the 81-vector case with a withholding decoder yet (listed in the README). ``test-top-withhold`` and ``test-pool`` exercise word accounting and pass.
+     - ``test-top-iso_short_last`` runs Nt 2, QPSK, 81-vector blocks with credits withheld and then granted one beat at a time. Every LLR matches and the reserve takes exactly the expected vectors again once idle. It passes on both builds.
    * - 5
      - Reduced build with one beat per vector: a full-rate credit burst writes
        one word per cycle into a memory that takes writes on even cycles.
@@ -91,7 +91,7 @@ Findings
      - serious
      - Reserve sizing rule checked at commit, reserves may not sum past the
        pool, default ceiling half the shared pool.
-     - Reserve rule checked at commit by ``test-csr``. The committed-rate figure is measured only by ``test-sched`` with behavioural neighbours (worst 16,384-cycle window 24.6%, listed in the README). No top-level test yet.
+     - Reserve rule checked at commit by ``test-csr``. ``test-top-iso_committed`` (``make measure-isolation``) gives the committed context 25.24% in its worst 16,384-cycle window against 15 flooding contexts.
    * - 11
      - The reduced build was too large to route in 24 GB.
      - serious
@@ -104,7 +104,7 @@ Findings
      - serious
      - The target is read as 3 percentage points of the weight's fraction.
        The test reports both readings.
-     - ``test-sched`` measures 8:4:2:2 over every 16,384-cycle window: worst 0.39 points with block lengths that are multiples of 16 and 0.95 points with lengths that are not. Not yet measured at the top level.
+     - ``test-top-iso_fairness`` and ``test-top-iso_fairness_odd`` (``make measure-isolation``) measure 8:4:2:2 through the top over every 16,384-cycle window: worst 0.02 points with block lengths that are multiples of 16 and 0.66 points (5.1% of the share) with lengths that are not.
    * - 13
      - Interleaved beats of two vectors left a context misaligned for the
        rest of its block.
@@ -132,7 +132,7 @@ Findings
      - Pages are counted against reserve and ceiling and every page a group
        will touch is allocated at issue. The minimum reserve is
        ceil(G/16) + 1 pages.
-     - Page-granular reservation is in the design and ``test-pool`` checks that words used never exceed words reserved. The directed sixteen-context misalignment test is not written yet (listed in the README).
+     - ``test-top-iso_egress_align`` gives sixteen contexts their minimum reserves, misaligns each by a one-vector block with credits withheld, and fills each reserve. Every context issues exactly what its reserve holds and every LLR matches once the credits return. It passes on both builds.
    * - 17
      - A context reset in mid-block left the decoder with an open block that
        absorbed the next one.
@@ -162,3 +162,47 @@ Findings
      - The channel block is fetched into the context's buffer as soon as its
        descriptor is read, and the QR is granted only when it is buffered.
      - ``test-top-rate_one_ctx`` (see finding 2) passes.
+   * - 21
+     - A decoder that grants one credit and waits for that beat hung its
+       context, because a 256-bit word left only on two credits.
+     - serious
+     - A word's first beat leaves on one credit and its second on a later
+       one, and the word is released after both.
+     - ``test-top-llr_window`` (both builds), ``test-top-trickle`` and ``test-top-trickle_heavy`` (other contexts at 4.000 and 3.972 cycles per vector while one trickles) and ``test-pool`` pass.
+   * - 22
+     - A committed context got 24.6% in its worst 16,384-cycle window,
+       because a committed group waits behind the group in progress.
+     - serious
+     - The committed bucket fills 1.5/256 of a slot per frame faster than
+       the programmed rate, and a refill pick skips contexts a quantum in
+       debt. ``RATE`` 64 still means 25%.
+     - ``test-sched`` and ``test-top-iso_committed`` (worst window 25.24%) pass.
+   * - 23
+     - An ``EGR_RSV`` write could lower a reserve below the minimum of the
+       configuration in force, leaving an issued group without space.
+     - serious
+     - Such a write is refused with ``EVENT.RSV_ERR`` and the old reserve
+       stays. A pending configuration's minimum is checked too.
+     - ``test-csr``, ``test-top-iso_egr_rsv`` and ``test-top-reconfig`` pass.
+   * - 24
+     - A lowered ``AXI_LIMIT`` allowed one more read in its first cycle,
+       because the limit was compared a cycle late.
+     - minor
+     - The outstanding count is compared with the limit of the same cycle.
+       Reads above a lowered limit complete, and no new one starts until
+       the count is below it.
+     - ``test-axi`` lowers a limit below the reads in flight and checks every grant. ``formal-axi-ctx4`` proves ``p_limit``.
+   * - 25
+     - A ``CTX_CMD`` ENABLE written in the last RESETTING cycle took effect
+       one cycle later, in DISABLED.
+     - minor
+     - A command is judged against the state of the cycle in which the
+       write is performed.
+     - ``test-csr`` and ``test-top-corner_reset_access`` (an access, a sample beat and a credit in the first cycle after each reset) pass.
+   * - 26
+     - One context of one-vector blocks beside a committed context could take
+       the QR engine from it.
+     - serious
+     - QR grants are charged with actual QR cycles to the same shares in
+       their own accounts.
+     - ``test-top-iso_qr_share`` (``make measure-isolation``) passes. ``test-sched`` shows the committed share over a run and allows a window to fall up to two jobs short (listed in the README).
