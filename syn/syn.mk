@@ -13,7 +13,7 @@ export SYN_CORES
 SYN_UNITS := jmd_csr jmd_ctx jmd_jobq jmd_sqrd jmd_chst jmd_sched jmd_ingress jmd_rot \
 	jmd_level jmd_soft jmd_egress
 SYN_PARTS := jmd_rsqrt jmd_sqrd_scalar jmd_sqrd_ctrl jmd_sqrd_lane jmd_sqrd_dp jmd_sqrd_wb \
-	jmd_lvl jmd_bmrg jmd_cmul jmd_page_pool
+	jmd_lvl jmd_bmrg jmd_cmul jmd_page_pool jmd_egress_pack jmd_egress_out
 SYN_PARAMS_full_jmd_level := STAGE 15
 SYN_PARAMS_full_jmd_lvl := STAGE 15
 SYN_PARAMS_full_jmd_bmrg := STAGE 15
@@ -23,8 +23,12 @@ SYN_PARAMS_reduced_jmd_bmrg := STAGE 7
 SYN_PARAMS_full_jmd_cmul := A_W 16 B_W 16 CONJ_A 0 PIPE 2
 SYN_PARAMS_reduced_jmd_cmul := $(SYN_PARAMS_full_jmd_cmul)
 
-# Units and parts laid out from the reduced build
-SYN_PNR_UNITS ?= jmd_ctx jmd_csr jmd_sched jmd_soft jmd_chst jmd_jobq jmd_ingress jmd_egress
+# Units and parts laid out from the reduced build. A unit of more than 40,000
+# cells in the reduced build is laid out as its submodules instead (jmd_egress,
+# jmd_rot, jmd_level and jmd_sqrd).
+SYN_PNR_UNITS ?= jmd_ctx jmd_csr jmd_sched jmd_soft jmd_jobq jmd_ingress jmd_chst \
+	jmd_page_pool jmd_egress_pack jmd_egress_out jmd_cmul jmd_lvl jmd_bmrg jmd_rsqrt \
+	jmd_sqrd_scalar jmd_sqrd_ctrl jmd_sqrd_lane jmd_sqrd_wb
 
 .PHONY: synth synth-report syn-stage pnr pnr-report gate-reset gate-reset-top
 
