@@ -38,14 +38,16 @@ formal: $(FORMAL_PROOFS:%=formal-%) formal-sva
 		printf '%-20s %-7s %-16s %-30s %s\n' $$proof $$status "$$engine" "$$bound" $$seconds; \
 	done | tee -a $(FORMAL_OUT)/summary.txt
 
-# One sby task. It passes only on return code 0 with PASS in the status file,
+# One sby task in a folder of its own, because two tasks of one sby file that
+# share a prefix also share a status database and can collide when make runs
+# them together. It passes only on return code 0 with PASS in the status file,
 # so FAIL, ERROR, UNKNOWN, TIMEOUT and a missing status all stop the build.
 formal-%: FORCE
 	@for tool in $(FORMAL_TOOLS); do $(call require,$$tool); done
 	@$(call require_file,$(FORMAL_DIR)/$(firstword $(subst -, ,$*)).sby)
 	mkdir -p $(FORMAL_OUT)
 	rc=0; TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f -j 1 \
-		--prefix $(FORMAL_OUT)/$(firstword $(subst -, ,$*)) \
+		-d $(FORMAL_OUT)/$(subst -,_,$*) \
 		$(FORMAL_DIR)/$(firstword $(subst -, ,$*)).sby $(word 2,$(subst -, ,$*)) \
 		> $(FORMAL_OUT)/$*.log 2>&1 || rc=$$?; \
 	status=$(FORMAL_OUT)/$(subst -,_,$*)/status; \
