@@ -24,8 +24,9 @@ SYN_PARAMS_full_jmd_cmul := A_W 16 B_W 16 CONJ_A 0 PIPE 2
 SYN_PARAMS_reduced_jmd_cmul := $(SYN_PARAMS_full_jmd_cmul)
 
 # Units and parts laid out from the reduced build. A unit of more than 40,000
-# cells in the reduced build is laid out as its submodules instead (jmd_egress,
-# jmd_rot, jmd_level and jmd_sqrd).
+# cells in the reduced build is laid out as its submodules instead: jmd_egress
+# (about 47,000 cells), jmd_level (64,000), jmd_rot (73,000) and jmd_sqrd
+# (91,000). Their own top-level logic is not laid out.
 SYN_PNR_UNITS ?= jmd_ctx jmd_csr jmd_sched jmd_soft jmd_jobq jmd_ingress jmd_chst \
 	jmd_page_pool jmd_egress_pack jmd_egress_out jmd_cmul jmd_lvl jmd_bmrg jmd_rsqrt \
 	jmd_sqrd_scalar jmd_sqrd_ctrl jmd_sqrd_lane jmd_sqrd_wb
