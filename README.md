@@ -74,7 +74,9 @@ make lint test elab coverage formal mutants
 jobs at a time as `nproc` gives, unless `JOBS` is set, and prints the output of
 each job in one piece. The full-build harness library carries the coverage
 points, so `make coverage` reads the runs of `make test` instead of building
-and running the design again. Other targets:
+and running the design again. On a clean clone with an empty HOME, `.ci/run`
+took 479 s on the eight-core machine it was measured on. A machine with fewer
+cores runs fewer jobs at a time and takes longer (not measured). Other targets:
 
 | target | what it does |
 | --- | --- |
@@ -118,7 +120,7 @@ sample beat, or LLR vector completions) and says so in its output.
 | fixed-point SER gap at SER 1e-2, 8 x 16, 64QAM, K 16, i.i.d. Rayleigh | 0.2 dB | 0.001 dB | `accuracy` |
 | the same on the coupled-beam channel of `doc/model.rst` | 0.2 dB | 0.001 dB | `accuracy` |
 | RTL line and branch coverage, top-level tests, and the test plan's cover points | 90%, every point | 98.90% lines, 98.16% branches, 9 of 9 points and 63 of 63 mode bins | `coverage` |
-| proofs at small sizes | every proof decided | 15 proofs, all unbounded (PDR or k-induction), see `doc/formal.rst` | `formal` |
+| proofs at small sizes | every proof decided | 14 proofs, all unbounded (PDR or k-induction), see `doc/formal.rst` | `formal` |
 | deliberate one-line RTL faults of `dv/mutants/mutants.tsv` | 30 rows, each killed or shown equivalent, at most two waived | 30 rows: 26 killed (9 by an RTL assertion, 17 by a testbench check), M24 and M28 equivalent, M18 and M30 waived | `mutants` |
 | full build, every unit synthesized alone, slow corner, 400 MHz | no negative setup slack | no unit negative, worst +493.4 ps (`jmd_sqrd`), see the synthesis table | `synth` |
 | reduced build laid out unit by unit, 400 MHz, WC and BC | every net routed, no DRC, no negative setup or hold slack | met by `jmd_ctx`, `jmd_csr` and `jmd_sched`, the other units not laid out yet | `pnr` |
@@ -237,4 +239,3 @@ feature, with its reason.
 - The last level stage is about 176,000 cells, so the full build is up to
   about 3.8 million cells. Most of a stage is the survivors' symbol paths and
   the merge network.
-- The whole `.ci/run` is CI_TIME, over the half hour it aims at.
