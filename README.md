@@ -123,7 +123,7 @@ sample beat, or LLR vector completions) and says so in its output.
 | proofs at small sizes | every proof decided | 14 proofs, all unbounded (PDR or k-induction), see `doc/formal.rst` | `formal` |
 | deliberate one-line RTL faults of `dv/mutants/mutants.tsv` | 30 rows, each killed or shown equivalent, at most two waived | 30 rows: 26 killed (9 by an RTL assertion, 17 by a testbench check), M24 and M28 equivalent, M18 and M30 waived | `mutants` |
 | full build, every unit synthesized alone, slow corner, 400 MHz | no negative setup slack | no unit negative, worst +493.4 ps (`jmd_sqrd`), see the synthesis table | `synth` |
-| reduced build laid out unit by unit, 400 MHz, WC and BC | every net routed, no DRC, no negative setup or hold slack | met by `jmd_ctx`, `jmd_csr`, `jmd_sched` and `jmd_soft`, the other units not laid out yet | `pnr` |
+| reduced build laid out unit by unit, 400 MHz, WC and BC | every net routed, no DRC, no negative setup or hold slack | met by `jmd_ctx`, `jmd_csr`, `jmd_jobq`, `jmd_sched` and `jmd_soft`, the other units not laid out yet | `pnr` |
 
 The scheduler's own testbench gives the same targets with behavioural
 neighbours (`test-sched`): 25.22% worst window for one committed context,
@@ -184,6 +184,7 @@ is negative at either corner (`CORNERS = WC BC`).
 | `jmd_ctx` | 5,140 | 42.0% | +1505.3 / +36.4 ps | +1963.4 / +32.9 ps | 0 | 0 | `pnr-jmd_ctx` |
 | `jmd_csr` | 8,542 | 44.9% | +1399.9 / +53.0 ps | +1943.7 / +41.5 ps | 0 | 0 | `pnr-jmd_csr` |
 | `jmd_sched` | 11,927 | 40.9% | +1078.3 / +45.7 ps | +1689.9 / +36.4 ps | 0 | 0 | `pnr-jmd_sched` |
+| `jmd_jobq` | 14,807 | 42.3% | +1239.4 / +37.9 ps | +1814.8 / +2.0 ps | 0 | 0 | `pnr-jmd_jobq` |
 | `jmd_soft` | 14,570 | 40.1% | +588.2 / +22.1 ps | +1417.4 / +1.3 ps | 0 | 0 | `pnr-jmd_soft` |
 
 `make gate-reset` starts the reduced netlists of the four units that drive the
@@ -225,10 +226,9 @@ feature, with its reason.
 - `test-top-selftest` with `SEED=2` fails in the behavioural stand-in of the
   top (an AXI_LIMIT check of the memory model). CI runs seed 1, which passes.
   The RTL is not involved.
-- `make pnr` has laid out only `jmd_ctx`, `jmd_csr`, `jmd_sched` and
-  `jmd_soft` (all pass). `jmd_csr` changed after its layout and was
-  synthesized again but not laid out again. `jmd_jobq`, `jmd_ingress` and the
-  submodules of `jmd_egress`, `jmd_chst`, `jmd_level`, `jmd_rot` and
+- `make pnr` has laid out only `jmd_ctx`, `jmd_csr`, `jmd_jobq`, `jmd_sched`
+  and `jmd_soft` (all pass). `jmd_csr` changed after its layout and was
+  synthesized again but not laid out again. `jmd_ingress` and the submodules of `jmd_egress`, `jmd_chst`, `jmd_level`, `jmd_rot` and
   `jmd_sqrd` have not been laid out, so the release check of the layout is
   not met.
 - The reduced top was not synthesized as a whole (stopped after an hour in
