@@ -1,5 +1,6 @@
 rtl/jmd_pkg.sv
 rtl/common/jmd_ram_1r1w.sv
+rtl/common/jmd_ram_sp.sv
 rtl/common/jmd_fifo.sv
 rtl/common/jmd_rr_arb.sv
 rtl/jmd_page_pool.sv
@@ -7,12 +8,20 @@ rtl/jmd_chst_bank.sv
 rtl/jmd_merge_cell.sv
 rtl/jmd_bitonic_merge.sv
 rtl/jmd_axi_rd.sv
+rtl/jmd_ingress_rx.sv
+rtl/jmd_ingress_credit.sv
+rtl/jmd_ingress.sv
+rtl/jmd_egress_pack.sv
+rtl/jmd_egress_out.sv
+rtl/jmd_egress.sv
 dv/formal/fifo_sva.sv
 dv/formal/arb_sva.sv
 dv/formal/pool_sva.sv
 dv/formal/bank_sva.sv
 dv/formal/merge_sva.sv
 dv/formal/axi_sva.sv
+dv/formal/ingress_pages_sva.sv
+dv/formal/egress_pages_sva.sv
 dv/formal/tb_formal_reset.sv
 dv/formal/tb_formal_fifo.sv
 dv/formal/tb_formal_arb.sv
@@ -20,3 +29,5 @@ dv/formal/tb_formal_pool.sv
 dv/formal/tb_formal_bank.sv
 dv/formal/tb_formal_merge.sv
 dv/formal/tb_formal_axi.sv
+dv/formal/tb_formal_ingress_pages.sv
+dv/formal/tb_formal_egress_pages.sv

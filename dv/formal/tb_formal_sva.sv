@@ -30,6 +30,13 @@ module tb_formal_sva #(
   int   axi_at_limit;
   int   axi_quiesced;
   int   axi_interleaved;
+  int   ingress_freed;
+  int   ingress_moved;
+  int   ingress_flushed;
+  int   ingress_drained;
+  int   egress_freed;
+  int   egress_flushed;
+  int   egress_split;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -180,6 +187,21 @@ module tb_formal_sva #(
       .o_interleaved(axi_interleaved)
   );
 
+  tb_formal_ingress_pages u_ingress (
+      .i_clk    (clk),
+      .o_freed  (ingress_freed),
+      .o_moved  (ingress_moved),
+      .o_flushed(ingress_flushed),
+      .o_drained(ingress_drained)
+  );
+
+  tb_formal_egress_pages u_egress (
+      .i_clk    (clk),
+      .o_freed  (egress_freed),
+      .o_flushed(egress_flushed),
+      .o_split  (egress_split)
+  );
+
   // Every check must have had work to do
   function automatic bit exercised(string name, int hits);
     $display("%-28s %0d", name, hits);
@@ -217,6 +239,13 @@ module tb_formal_sva #(
     ok &= exercised("axi requests at the limit", axi_at_limit);
     ok &= exercised("axi quiesced cycles", axi_quiesced);
     ok &= exercised("axi interleaved bursts", axi_interleaved);
+    ok &= exercised("ingress page frees", ingress_freed);
+    ok &= exercised("ingress reads into the next page", ingress_moved);
+    ok &= exercised("ingress flushes of pages", ingress_flushed);
+    ok &= exercised("ingress drained, open page held", ingress_drained);
+    ok &= exercised("egress page frees", egress_freed);
+    ok &= exercised("egress flushes of a chain", egress_flushed);
+    ok &= exercised("egress half-sent words", egress_split);
     if (ok) begin
       $display("PASS");
     end else begin
