@@ -10,7 +10,8 @@ FORMAL_PROOFS := \
 	pool-pages8 pool-pages4_ports2 \
 	bank-stores3 \
 	merge-n2_keep4 merge-n4_keep4 merge-n4_keep8 merge-n8_keep8 merge-n8_keep16 merge-n16_keep16 \
-	axi-ctx4
+	axi-ctx4 \
+	ingress_pages-rules egress_pages-rules
 
 # Every sby file sets its own timeout, and this one catches a hung tool
 FORMAL_TIMEOUT := 660

@@ -1,0 +1,390 @@
+// Formal harness of the page handling of jmd_ingress
+module ingress_pages_props
+  import jmd_pkg::*;
+#(
+    parameter bit CHAIN = 1'b1
+) (
+    input logic                        i_clk,
+    input logic                        i_rst_n,
+    input logic                        i_smp_tvalid,
+    input logic       [SMP_DATA_W-1:0] i_smp_tdata,
+    input logic       [     CTX_W-1:0] i_smp_tdest,
+    input logic       [           1:0] i_smp_tuser,
+    input logic                        i_smp_tlast,
+    input logic                        i_grp_take,
+    input logic       [     CTX_W-1:0] i_grp_take_ctx,
+    input logic                        i_rd_valid,
+    input vec_tag_t                    i_rd_tag,
+    input ctx_state_e                  i_ctx_state   [NUM_CTX],
+    input logic       [   NUM_CTX-1:0] i_ctx_enable,
+    input logic       [   NUM_CTX-1:0] i_ctx_flush,
+    input logic       [           7:0] i_smp_ceil    [NUM_CTX]
+);
+
+  localparam int PAGES = SMP_PAGES;
+  localparam int PAGE_W = SMP_PAGE_W;
+  localparam int SLOT_W = $clog2(SMP_PAGE_WORDS) + 1;
+  localparam int ORDER_W = PAGE_W + 1;
+  localparam int COUNT_W = $clog2(PAGES + 1);
+  localparam int UNREAD_W = $clog2(SMP_WORDS + 1) + 1;
+  localparam int FREE_DELAY = 3;
+  localparam logic [SLOT_W-1:0] PAGE_END = SLOT_W'(SMP_PAGE_WORDS);
+  localparam logic [SLOT_W-1:0] LAST_SLOT = SLOT_W'(SMP_PAGE_WORDS - 1);
+
+  logic                       init_r = 1'b1;
+  logic                       scr_valid;
+  logic      [     CTX_W-1:0] scr_ctx;
+  logic      [  CREDIT_W-1:0] scr_count;
+  logic                       scr_clear;
+  logic      [   NUM_CTX-1:0] grp_valid;
+  grp_desc_t                  grp_desc      [NUM_CTX];
+  logic                       vec_valid;
+  vec_tag_t                   vec_tag;
+  logic      [SMP_WORD_W-1:0] vec_data;
+  logic      [   NUM_CTX-1:0] ctx_busy;
+  logic                       smp_tready;
+  logic                       stat_drop;
+  logic                       stat_proto;
+  logic      [     CTX_W-1:0] stat_ctx;
+
+  // Pool traffic of the unit
+  logic                       alloc;
+  logic      [    PAGE_W-1:0] alloc_page;
+  logic      [     CTX_W-1:0] alloc_ctx;
+  logic                       free;
+  logic      [    PAGE_W-1:0] free_page;
+  logic      [     CTX_W-1:0] free_ctx;
+  logic                       flush;
+  logic      [     CTX_W-1:0] flush_ctx;
+
+  // Shadow of the pages the unit holds
+  logic      [     PAGES-1:0] held_r;
+  logic      [     CTX_W-1:0] owner_r       [  PAGES];
+  logic      [   ORDER_W-1:0] seq_r         [  PAGES];
+  logic      [     PAGES-1:0] in_flight;
+  logic      [   COUNT_W-1:0] pages_r       [NUM_CTX];
+  logic      [     PAGES-1:0] mine;
+  logic      [   NUM_CTX-1:0] free_pending;
+  logic      [   ORDER_W-1:0] first_seq     [NUM_CTX];
+  logic      [   ORDER_W-1:0] length        [NUM_CTX];
+  logic      [  UNREAD_W-1:0] unread_r      [NUM_CTX];
+  logic      [           1:0] read_gap_r;
+
+  jmd_ingress u_dut (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_smp_tvalid  (i_smp_tvalid),
+      .o_smp_tready  (smp_tready),
+      .i_smp_tdata   (i_smp_tdata),
+      .i_smp_tdest   (i_smp_tdest),
+      .i_smp_tuser   (i_smp_tuser),
+      .i_smp_tlast   (i_smp_tlast),
+      .o_scr_valid   (scr_valid),
+      .o_scr_ctx     (scr_ctx),
+      .o_scr_count   (scr_count),
+      .o_scr_clear   (scr_clear),
+      .o_grp_valid   (grp_valid),
+      .o_grp_desc    (grp_desc),
+      .i_grp_take    (i_grp_take),
+      .i_grp_take_ctx(i_grp_take_ctx),
+      .i_rd_valid    (i_rd_valid),
+      .i_rd_tag      (i_rd_tag),
+      .o_vec_valid   (vec_valid),
+      .o_vec_tag     (vec_tag),
+      .o_vec_data    (vec_data),
+      .i_ctx_state   (i_ctx_state),
+      .i_ctx_enable  (i_ctx_enable),
+      .i_ctx_flush   (i_ctx_flush),
+      .o_ctx_busy    (ctx_busy),
+      .i_smp_ceil    (i_smp_ceil),
+      .o_stat_drop   (stat_drop),
+      .o_stat_proto  (stat_proto),
+      .o_stat_ctx    (stat_ctx)
+  );
+
+  assign alloc      = u_dut.alloc;
+  assign alloc_page = u_dut.pool_page;
+  assign alloc_ctx  = u_dut.vec_ctx;
+  assign free       = u_dut.page_free;
+  assign free_page  = u_dut.page_free_page;
+  assign free_ctx   = u_dut.page_free_ctx;
+  assign flush      = u_dut.pool_flush;
+  assign flush_ctx  = u_dut.pool_flush_ctx;
+
+  // Reset in the first cycle
+  always_ff @(posedge i_clk) begin
+    init_r <= 1'b0;
+  end
+
+  always_comb begin
+    if (init_r) begin
+      assume (!i_rst_n);
+    end
+  end
+
+  // Vectors stored and not yet read, and the spacing of reads
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_gap_r <= 2'd3;
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        unread_r[ctx] <= '0;
+      end
+    end else begin
+      if (i_rd_valid) begin
+        read_gap_r <= '0;
+      end else if (read_gap_r != 2'd3) begin
+        read_gap_r <= read_gap_r + 1'b1;
+      end
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        if (i_ctx_flush[ctx]) begin
+          unread_r[ctx] <= '0;
+        end else begin
+          unread_r[ctx] <= unread_r[ctx] +
+              UNREAD_W'(u_dut.store && u_dut.vec_ctx == CTX_W'(ctx)) -
+              UNREAD_W'(i_rd_valid && i_rd_tag.ctx == CTX_W'(ctx));
+        end
+      end
+    end
+  end
+
+  // Users of the unit
+  // The scheduler reads at most every four cycles and only vectors that were
+  // stored and not read since the context's last flush, which is weaker than
+  // reading only vectors of taken groups. A context is enabled only from
+  // DISABLED, which jmd_ctx enters once the busy flags have fallen, and never
+  // in the cycle of its flush. The pool is assumed to have a page whenever
+  // one is taken, which the credit accounting should ensure (a_alloc_ready in
+  // simulation), but is not proved here.
+  always_comb begin
+    if (i_rst_n) begin
+      m_read_spacing : assume (!i_rd_valid || read_gap_r == 2'd3);
+      m_read_stored : assume (!i_rd_valid || unread_r[i_rd_tag.ctx] != '0);
+      m_alloc_offered : assume (!alloc || u_dut.pool_valid);
+    end
+  end
+
+  for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_enable
+    always_comb begin
+      if (i_rst_n) begin
+        m_enable_idle : assume (!i_ctx_enable[ctx] || (!ctx_busy[ctx] && !i_ctx_flush[ctx]));
+      end
+    end
+  end
+
+  // Shadow map. A page is set at its allocation and cleared by its free or
+  // by the pool flush of its owner. Each page also records its place in the
+  // owner's chain, counted from the first page of the chain.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= '0;
+    end else begin
+      for (int page = 0; page < PAGES; page++) begin
+        if (flush && held_r[page] && owner_r[page] == flush_ctx) begin
+          held_r[page] <= 1'b0;
+        end
+      end
+      if (free) begin
+        held_r[free_page] <= 1'b0;
+      end
+      if (alloc) begin
+        held_r[alloc_page] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (alloc) begin
+      owner_r[alloc_page] <= alloc_ctx;
+      seq_r[alloc_page] <= u_dut.wr_valid_r[alloc_ctx] ?
+          seq_r[u_dut.wr_page_r[alloc_ctx]] + 1'b1 : '0;
+    end
+  end
+
+  // Pages whose free is in the delay line, and the others held
+  always_comb begin
+    in_flight = '0;
+    free_pending = '0;
+    for (int stage = 0; stage < FREE_DELAY; stage++) begin
+      if (u_dut.free_valid_r[stage]) begin
+        in_flight[u_dut.free_page_r[stage]]   = 1'b1;
+        free_pending[u_dut.free_ctx_r[stage]] = 1'b1;
+      end
+    end
+    mine = held_r & ~in_flight;
+  end
+
+  // Pages each context holds
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        pages_r[ctx] <= '0;
+      end
+    end else begin
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        if (flush && flush_ctx == CTX_W'(ctx)) begin
+          pages_r[ctx] <= '0;
+        end else begin
+          pages_r[ctx] <= pages_r[ctx] + COUNT_W'(alloc && alloc_ctx == CTX_W'(ctx)) -
+              COUNT_W'(free && free_ctx == CTX_W'(ctx));
+        end
+      end
+    end
+  end
+
+  // Properties. The two pool rules on flushes need no chain invariants, so
+  // a task without CHAIN proves them alone.
+  always_comb begin
+    if (i_rst_n) begin
+      p_free_not_flushed : assert (!(free && flush && free_ctx == flush_ctx));
+      p_flush_no_alloc : assert (!(flush && alloc && alloc_ctx == flush_ctx));
+    end
+  end
+
+  if (CHAIN) begin : g_owner
+    always_comb begin
+      if (i_rst_n) begin
+        p_free_held : assert (!free || held_r[free_page]);
+        p_free_owner : assert (!free || owner_r[free_page] == free_ctx);
+        p_free_not_taken : assert (!(free && alloc && free_page == alloc_page));
+        p_alloc_not_held : assert (!alloc || !held_r[alloc_page]);
+      end
+    end
+  end
+
+  for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_ctx
+    logic live;
+    logic waiting;
+
+    assign live = u_dut.wr_valid_r[ctx];
+    assign waiting = u_dut.flush_wait_r[ctx];
+    assign first_seq[ctx] = seq_r[u_dut.rd_page_r[ctx]];
+    assign length[ctx] = seq_r[u_dut.wr_page_r[ctx]] - first_seq[ctx];
+
+    // A context waiting for its pool flush stores and frees nothing
+    always_comb begin
+      if (i_rst_n) begin
+        h_waiting :
+        assert (!waiting || (!live && unread_r[ctx] == '0 && !free_pending[ctx] &&
+            u_dut.u_credit.unspent_r[ctx] == '0 && !u_dut.u_credit.live_r[ctx] &&
+            !(u_dut.u_rx.pending_r && u_dut.u_rx.pending_stored_r &&
+              u_dut.u_rx.pending_ctx_r == CTX_W'(ctx)) &&
+            !(u_dut.u_rx.vec_valid_r && u_dut.u_rx.vec_stored_r &&
+              u_dut.u_rx.vec_ctx_r == CTX_W'(ctx))));
+      end
+    end
+
+    // A context whose vectors were all read holds at most its open page,
+    // unless a free is on its way or its flush is waiting for the pool.
+    if (CHAIN) begin : g_chain
+      always_comb begin
+        if (i_rst_n) begin
+          p_drained :
+          assert (unread_r[ctx] != '0 || free_pending[ctx] || waiting ||
+              pages_r[ctx] <= COUNT_W'(1));
+        end
+      end
+
+      // Chain invariants for the induction
+      always_comb begin
+        if (i_rst_n) begin
+          h_live : assert (live == (u_dut.rd_slot_r[ctx] != PAGE_END));
+          h_slots :
+          assert (!live || (u_dut.wr_slot_r[ctx] != '0 &&
+            u_dut.wr_slot_r[ctx] <= PAGE_END && u_dut.rd_slot_r[ctx] <= LAST_SLOT));
+          h_unread :
+          assert (unread_r[ctx] <= UNREAD_W'(SMP_WORDS) && (live ?
+            unread_r[ctx] == UNREAD_W'(length[ctx]) * UNREAD_W'(SMP_PAGE_WORDS) +
+            UNREAD_W'(u_dut.wr_slot_r[ctx]) - UNREAD_W'(u_dut.rd_slot_r[ctx]) :
+            unread_r[ctx] == '0));
+          h_ends :
+          assert (!live || (mine[u_dut.rd_page_r[ctx]] && mine[u_dut.wr_page_r[ctx]] &&
+            owner_r[u_dut.rd_page_r[ctx]] == CTX_W'(ctx) &&
+            owner_r[u_dut.wr_page_r[ctx]] == CTX_W'(ctx)));
+          h_pages :
+          assert (waiting || pages_r[ctx] ==
+            (live ? COUNT_W'(length[ctx]) + 1'b1 : '0) + COUNT_W'(free_pending[ctx]));
+          h_pool_pages : assert (u_dut.u_pool.owner_count_r[ctx] == pages_r[ctx]);
+        end
+      end
+    end
+  end
+
+  if (CHAIN) begin : g_chain_pages
+
+    // Every page a context holds lies in its chain, is being freed, or waits
+    // for the pool flush of the context. Written once per page, with the
+    // context taken from the page's owner.
+    for (genvar page = 0; page < PAGES; page++) begin : g_page
+      logic [  CTX_W-1:0] ctx;
+      logic [ORDER_W-1:0] place;
+      logic [ PAGE_W-1:0] next;
+
+      assign ctx   = owner_r[page];
+      assign place = seq_r[page] - first_seq[ctx];
+      assign next  = u_dut.link_r[page];
+
+      always_comb begin
+        if (i_rst_n) begin
+          p_page_reachable :
+          assert (!mine[page] || u_dut.flush_wait_r[ctx] || (u_dut.wr_valid_r[ctx] &&
+            place <= length[ctx]));
+          h_link :
+          assert (!mine[page] || !u_dut.wr_valid_r[ctx] || place >= length[ctx] ||
+            (held_r[next] && !in_flight[next] && owner_r[next] == ctx &&
+             seq_r[next] == seq_r[page] + 1'b1));
+        end
+      end
+    end
+
+    // No two pages of one chain share a place
+    for (genvar page = 0; page < PAGES; page++) begin : g_unique
+      for (genvar other = page + 1; other < PAGES; other++) begin : g_other
+        always_comb begin
+          if (i_rst_n) begin
+            h_unique :
+            assert (!mine[page] || !mine[other] || owner_r[page] != owner_r[other] ||
+              u_dut.flush_wait_r[owner_r[page]] || seq_r[page] != seq_r[other]);
+          end
+        end
+      end
+    end
+
+  end
+
+  // Free delay line: one free at a time, of a page its context holds
+  for (genvar stage = 0; stage < FREE_DELAY; stage++) begin : g_stage
+    always_comb begin
+      if (i_rst_n) begin
+        h_free_stage :
+        assert (!u_dut.free_valid_r[stage] || (read_gap_r == 2'(stage) &&
+            !u_dut.flush_wait_r[u_dut.free_ctx_r[stage]]));
+        h_in_flight :
+        assert (!CHAIN || !u_dut.free_valid_r[stage] || (held_r[u_dut.free_page_r[stage]] &&
+            owner_r[u_dut.free_page_r[stage]] == u_dut.free_ctx_r[stage]));
+      end
+    end
+  end
+
+  // Pool state follows the shadow
+  if (CHAIN) begin : g_chain_pool
+    for (genvar page = 0; page < PAGES; page++) begin : g_pool
+      always_comb begin
+        if (i_rst_n) begin
+          h_pool_owner : assert (!held_r[page] || u_dut.u_pool.owner_r[page] == owner_r[page]);
+        end
+      end
+    end
+
+    always_comb begin
+      if (i_rst_n) begin
+        h_free_map : assert (u_dut.u_pool.free_r == ~held_r);
+        h_pool_count :
+        assert (8'(u_dut.u_pool.count_r) + 8'(pages_r[0]) + 8'(pages_r[1]) + 8'(pages_r[2]) +
+          8'(pages_r[3]) == 8'(PAGES));
+        h_candidate :
+        assert (!u_dut.u_pool.candidate_valid_r || u_dut.u_pool.free_r[u_dut.u_pool.candidate_r]);
+      end
+    end
+  end
+
+endmodule
