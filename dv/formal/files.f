@@ -20,8 +20,8 @@ dv/formal/pool_sva.sv
 dv/formal/bank_sva.sv
 dv/formal/merge_sva.sv
 dv/formal/axi_sva.sv
-dv/formal/ingress_pages_sva.sv
-dv/formal/egress_pages_sva.sv
+dv/formal/ingress_sva.sv
+dv/formal/egress_sva.sv
 dv/formal/tb_formal_reset.sv
 dv/formal/tb_formal_fifo.sv
 dv/formal/tb_formal_arb.sv
@@ -29,5 +29,5 @@ dv/formal/tb_formal_pool.sv
 dv/formal/tb_formal_bank.sv
 dv/formal/tb_formal_merge.sv
 dv/formal/tb_formal_axi.sv
-dv/formal/tb_formal_ingress_pages.sv
-dv/formal/tb_formal_egress_pages.sv
+dv/formal/tb_formal_ingress.sv
+dv/formal/tb_formal_egress.sv

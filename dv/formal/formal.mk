@@ -11,13 +11,13 @@ FORMAL_PROOFS := \
 	bank-stores3 \
 	merge-n2_keep4 merge-n4_keep4 merge-n4_keep8 merge-n8_keep8 merge-n8_keep16 merge-n16_keep16 \
 	axi-ctx4 \
-	ingress_pages-rules egress_pages-rules
+	ingress-rules egress-rules
 
 # Every sby file sets its own timeout, and this one catches a hung tool
 FORMAL_TIMEOUT := 660
 FORMAL_TOOLS := sby yosys yosys-smtbmc yosys-abc yices-smt2 bitwuzla
 
-.PHONY: formal formal-sva
+.PHONY: formal formal-sva formal-chain
 
 # The summary gives, per proof, its engine and its depth. Every proof here is
 # run in prove mode, so it holds for all time: by k-induction of that depth
@@ -38,6 +38,13 @@ formal: $(FORMAL_PROOFS:%=formal-%) formal-sva
 		seconds=$$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' $$dir/logfile.txt | tail -n 1); \
 		printf '%-20s %-7s %-16s %-30s %s\n' $$proof $$status "$$engine" "$$bound" $$seconds; \
 	done | tee -a $(FORMAL_OUT)/summary.txt
+
+# The ownership proofs of the page users take far longer than the tasks
+# above, so they run only under their own target and are not in the summary
+FORMAL_CHAIN_PROOFS := ingress-chain egress-chain
+$(FORMAL_CHAIN_PROOFS:%=formal-%): FORMAL_TIMEOUT := 3660
+
+formal-chain: $(FORMAL_CHAIN_PROOFS:%=formal-%)
 
 # One sby task in a folder of its own, because two tasks of one sby file that
 # share a prefix also share a status database and can collide when make runs

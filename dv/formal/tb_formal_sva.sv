@@ -187,7 +187,7 @@ module tb_formal_sva #(
       .o_interleaved(axi_interleaved)
   );
 
-  tb_formal_ingress_pages u_ingress (
+  tb_formal_ingress u_ingress (
       .i_clk    (clk),
       .o_freed  (ingress_freed),
       .o_moved  (ingress_moved),
@@ -195,7 +195,7 @@ module tb_formal_sva #(
       .o_drained(ingress_drained)
   );
 
-  tb_formal_egress_pages u_egress (
+  tb_formal_egress u_egress (
       .i_clk    (clk),
       .o_freed  (egress_freed),
       .o_flushed(egress_flushed),

@@ -1,5 +1,5 @@
 // Formal harness of the page handling of jmd_egress
-module egress_pages_props
+module egress_props
   import jmd_pkg::*;
 #(
     parameter bit CHAIN = 1'b1
@@ -74,6 +74,7 @@ module egress_pages_props
   logic [       PAGES-1:0] in_flight;
   logic [       PAGES-1:0] mine;
   logic [     COUNT_W-1:0] pages_r       [     NUM_CTX];
+  logic [     COUNT_W-1:0] owned_count   [     NUM_CTX];
   logic [             2:0] frees_held    [     NUM_CTX];
   logic [     NUM_CTX-1:0] chain_live;
   logic [     ORDER_W-1:0] first_seq     [     NUM_CTX];
@@ -147,16 +148,16 @@ module egress_pages_props
   // so its words come in any order and with any metadata, but only where the
   // writer of their context has an allocated slot (the unit's own
   // a_write_reserved), because a group's words arrive only after its
-  // reservation took their pages. The pool is assumed to have a page
-  // whenever one is taken (a_alloc_ready in simulation), which is not proved
-  // here.
+  // reservation took their pages. The chain task also assumes that the
+  // pool has a page whenever one is taken (a_alloc_ready in simulation),
+  // which is not proved here.
   always_comb begin
     if (i_rst_n) begin
       m_reserve_spacing : assume (!i_rsv || rsv_gap_r == 2'd3);
       m_reserve_fits :
       assume (!u_dut.reserve || (i_rsv_words != '0 && 6'(i_rsv_words) <= words_avail[i_rsv_ctx]));
       m_write_reserved : assume (!u_dut.write || u_dut.wr_slot_r[u_dut.wr_ctx] != PAGE_END);
-      m_alloc_offered : assume (!alloc || u_dut.pool_valid);
+      m_alloc_offered : assume (!CHAIN || !alloc || u_dut.pool_valid);
     end
   end
 
@@ -218,6 +219,12 @@ module egress_pages_props
       end
     end
     mine = held_r & ~in_flight;
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      owned_count[ctx] = '0;
+      for (int page = 0; page < PAGES; page++) begin
+        owned_count[ctx] = owned_count[ctx] + COUNT_W'(held_r[page] && owner_r[page] == CTX_W'(ctx));
+      end
+    end
   end
 
   // Pages each context holds
@@ -278,7 +285,9 @@ module egress_pages_props
     end
 
     // Chain invariants for the induction. A reader at the end of the newest
-    // page waits there until its last word leaves or a new page comes.
+    // page waits there until its last word leaves or a new page comes. The
+    // head metadata matches the RAM except in the cycle after a pick moved
+    // the reader, when its read is still on the way.
     if (CHAIN) begin : g_chain
       always_comb begin
         if (i_rst_n) begin
@@ -306,6 +315,7 @@ module egress_pages_props
           assert (pages_r[ctx] ==
             ((live && reading) ? COUNT_W'(length[ctx]) + 1'b1 : '0) + COUNT_W'(frees_held[ctx]));
           h_pool_pages : assert (u_dut.u_pool.owner_count_r[ctx] == pages_r[ctx]);
+          h_owned : assert (pages_r[ctx] == owned_count[ctx]);
           h_second :
           assert (!u_dut.second_r[ctx] || (live && reading &&
             u_dut.ready_r[ctx] != '0 && !u_dut.head_meta[ctx][META_HALF]));
@@ -316,7 +326,8 @@ module egress_pages_props
              (written == length[ctx]) == (u_dut.wr_page_r[ctx] == u_dut.rsv_page_r[ctx])));
           h_head_meta :
           assert (u_dut.ready_r[ctx] == '0 || u_dut.flush_wait_r[ctx] ||
-            (u_dut.u_out.picked_r && u_dut.u_out.picked_ctx_r == CTX_W'(ctx)) ||
+            (u_dut.u_out.picked_r && u_dut.u_out.picked_ctx_r == CTX_W'(ctx) &&
+             !u_dut.second_r[ctx]) ||
             u_dut.head_meta[ctx] == u_dut.u_meta_ram.g_flops.mem_r[{u_dut.rd_page_r[ctx],
             u_dut.rd_slot_r[ctx][OFFSET_W-1:0]}]);
         end
@@ -417,6 +428,7 @@ module egress_pages_props
     always_comb begin
       if (i_rst_n) begin
         h_free_map : assert (u_dut.u_pool.free_r == ~held_r);
+        h_free_count : assert (u_dut.u_pool.count_r == COUNT_W'($countones(u_dut.u_pool.free_r)));
         h_pool_count :
         assert (8'(u_dut.u_pool.count_r) + 8'(pages_r[0]) + 8'(pages_r[1]) + 8'(pages_r[2]) +
           8'(pages_r[3]) == 8'(PAGES));

@@ -1,5 +1,5 @@
 // Concurrent assertions of the jmd_egress page formal properties
-module egress_pages_sva
+module egress_sva
   import jmd_pkg::*;
 #(
     localparam int PAGES  = EGR_PAGES,
@@ -64,7 +64,7 @@ module egress_pages_sva
       i_free |-> owner_r[i_free_page] == i_free_ctx);
   a_free_not_flushed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_free && i_flush) |-> owner_r[i_free_page] != i_flush_ctx);
+      (i_free && i_flush) |-> i_free_ctx != i_flush_ctx);
   a_free_not_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_free && i_alloc) |-> i_free_page != i_alloc_page);

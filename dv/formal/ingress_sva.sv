@@ -1,5 +1,5 @@
 // Concurrent assertions of the jmd_ingress page formal properties
-module ingress_pages_sva
+module ingress_sva
   import jmd_pkg::*;
 #(
     localparam int PAGES      = SMP_PAGES,
@@ -114,7 +114,7 @@ module ingress_pages_sva
       i_free |-> owner_r[i_free_page] == i_free_ctx);
   a_free_not_flushed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_free && i_flush) |-> owner_r[i_free_page] != i_flush_ctx);
+      (i_free && i_flush) |-> i_free_ctx != i_flush_ctx);
   a_free_not_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_free && i_alloc) |-> i_free_page != i_alloc_page);

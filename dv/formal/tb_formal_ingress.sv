@@ -1,7 +1,7 @@
-// jmd_ingress under random traffic, checked by ingress_pages_sva. Contexts
-// are enabled, reset and flushed as jmd_ctx does it, groups are taken when
-// they reach the head, and their vectors are read at most every four cycles.
-module tb_formal_ingress_pages
+// jmd_ingress under random traffic, checked by ingress_sva. Contexts are
+// enabled, reset and flushed as jmd_ctx does it, groups are taken when they
+// reach the head, and their vectors are read at most every four cycles.
+module tb_formal_ingress
   import jmd_pkg::*;
 (
     input  logic i_clk,
@@ -99,7 +99,7 @@ module tb_formal_ingress_pages
       .o_stat_ctx    (stat_ctx)
   );
 
-  ingress_pages_sva u_sva (
+  ingress_sva u_sva (
       .i_clk            (i_clk),
       .i_rst_n          (rst_n),
       .i_alloc          (u_dut.alloc),

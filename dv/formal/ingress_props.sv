@@ -1,5 +1,5 @@
 // Formal harness of the page handling of jmd_ingress
-module ingress_pages_props
+module ingress_props
   import jmd_pkg::*;
 #(
     parameter bit CHAIN = 1'b1
@@ -63,6 +63,7 @@ module ingress_pages_props
   logic      [   ORDER_W-1:0] seq_r         [  PAGES];
   logic      [     PAGES-1:0] in_flight;
   logic      [   COUNT_W-1:0] pages_r       [NUM_CTX];
+  logic      [   COUNT_W-1:0] owned_count   [NUM_CTX];
   logic      [     PAGES-1:0] mine;
   logic      [   NUM_CTX-1:0] free_pending;
   logic      [   ORDER_W-1:0] first_seq     [NUM_CTX];
@@ -152,14 +153,14 @@ module ingress_pages_props
   // stored and not read since the context's last flush, which is weaker than
   // reading only vectors of taken groups. A context is enabled only from
   // DISABLED, which jmd_ctx enters once the busy flags have fallen, and never
-  // in the cycle of its flush. The pool is assumed to have a page whenever
-  // one is taken, which the credit accounting should ensure (a_alloc_ready in
-  // simulation), but is not proved here.
+  // in the cycle of its flush. The chain task also assumes that the pool has
+  // a page whenever one is taken, which the credit accounting should ensure
+  // (a_alloc_ready in simulation) but which is not proved here.
   always_comb begin
     if (i_rst_n) begin
       m_read_spacing : assume (!i_rd_valid || read_gap_r == 2'd3);
       m_read_stored : assume (!i_rd_valid || unread_r[i_rd_tag.ctx] != '0);
-      m_alloc_offered : assume (!alloc || u_dut.pool_valid);
+      m_alloc_offered : assume (!CHAIN || !alloc || u_dut.pool_valid);
     end
   end
 
@@ -211,6 +212,12 @@ module ingress_pages_props
       end
     end
     mine = held_r & ~in_flight;
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      owned_count[ctx] = '0;
+      for (int page = 0; page < PAGES; page++) begin
+        owned_count[ctx] = owned_count[ctx] + COUNT_W'(held_r[page] && owner_r[page] == CTX_W'(ctx));
+      end
+    end
   end
 
   // Pages each context holds
@@ -263,13 +270,30 @@ module ingress_pages_props
     // A context waiting for its pool flush stores and frees nothing
     always_comb begin
       if (i_rst_n) begin
-        h_waiting :
-        assert (!waiting || (!live && unread_r[ctx] == '0 && !free_pending[ctx] &&
-            u_dut.u_credit.unspent_r[ctx] == '0 && !u_dut.u_credit.live_r[ctx] &&
-            !(u_dut.u_rx.pending_r && u_dut.u_rx.pending_stored_r &&
-              u_dut.u_rx.pending_ctx_r == CTX_W'(ctx)) &&
-            !(u_dut.u_rx.vec_valid_r && u_dut.u_rx.vec_stored_r &&
-              u_dut.u_rx.vec_ctx_r == CTX_W'(ctx))));
+        h_waiting : assert (!waiting || (!live && unread_r[ctx] == '0 && !free_pending[ctx]));
+      end
+    end
+
+    // The chain task cuts the receiver and the credit unit, and takes as
+    // given what this task proves of them: a context waiting for its pool
+    // flush has no credit and no stored vector on its way.
+    if (CHAIN) begin : g_quiet
+      always_comb begin
+        if (i_rst_n) begin
+          m_waiting_quiet :
+          assume (!waiting || !(u_dut.vec_valid && u_dut.vec_stored && u_dut.vec_ctx == CTX_W'(ctx)));
+        end
+      end
+    end else begin : g_quiet
+      always_comb begin
+        if (i_rst_n) begin
+          h_waiting_quiet :
+          assert (!waiting || (u_dut.u_credit.unspent_r[ctx] == '0 &&
+              !u_dut.u_credit.live_r[ctx] &&
+              !(u_dut.u_rx.pending_r && u_dut.u_rx.pending_stored_r &&
+                u_dut.u_rx.pending_ctx_r == CTX_W'(ctx)) &&
+              !(u_dut.vec_valid && u_dut.vec_stored && u_dut.vec_ctx == CTX_W'(ctx))));
+        end
       end
     end
 
@@ -304,6 +328,7 @@ module ingress_pages_props
           assert (waiting || pages_r[ctx] ==
             (live ? COUNT_W'(length[ctx]) + 1'b1 : '0) + COUNT_W'(free_pending[ctx]));
           h_pool_pages : assert (u_dut.u_pool.owner_count_r[ctx] == pages_r[ctx]);
+          h_owned : assert (pages_r[ctx] == owned_count[ctx]);
         end
       end
     end
@@ -378,6 +403,7 @@ module ingress_pages_props
     always_comb begin
       if (i_rst_n) begin
         h_free_map : assert (u_dut.u_pool.free_r == ~held_r);
+        h_free_count : assert (u_dut.u_pool.count_r == COUNT_W'($countones(u_dut.u_pool.free_r)));
         h_pool_count :
         assert (8'(u_dut.u_pool.count_r) + 8'(pages_r[0]) + 8'(pages_r[1]) + 8'(pages_r[2]) +
           8'(pages_r[3]) == 8'(PAGES));

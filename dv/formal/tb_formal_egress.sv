@@ -1,7 +1,7 @@
-// jmd_egress under random traffic, checked by egress_pages_sva. Groups are
+// jmd_egress under random traffic, checked by egress_sva. Groups are
 // reserved as jmd_sched does it and their vectors follow later, whole and in
 // issue order. A context reset bumps the epoch and ends in a flush.
-module tb_formal_egress_pages
+module tb_formal_egress
   import jmd_pkg::*;
 (
     input  logic i_clk,
@@ -126,7 +126,7 @@ module tb_formal_egress_pages
     end
   end
 
-  egress_pages_sva u_sva (
+  egress_sva u_sva (
       .i_clk       (i_clk),
       .i_rst_n     (rst_n),
       .i_alloc     (u_dut.alloc),
