@@ -34,8 +34,11 @@ module egress_props
   localparam logic [SLOT_W-1:0] PAGE_END = SLOT_W'(EGR_PAGE_WORDS);
   localparam logic [OFFSET_W-1:0] LAST_OFFSET = OFFSET_W'(EGR_PAGE_WORDS - 1);
 
+  // verilator lint_off PROCASSINIT
   logic                    init_r = 1'b1;
-  logic [             5:0] words_avail   [     NUM_CTX];
+  // verilator lint_on PROCASSINIT
+  logic                    unused;
+  logic [             5:0] words_avail   [               NUM_CTX];
   logic                    llr_tvalid;
   logic [  LLR_DATA_W-1:0] llr_tdata;
   logic [LLR_PER_BEAT-1:0] llr_tkeep;
@@ -61,25 +64,28 @@ module egress_props
 
   // Shadow of the pages the unit holds
   logic [       PAGES-1:0] held_r;
-  logic [       CTX_W-1:0] owner_r       [       PAGES];
-  logic [     ORDER_W-1:0] seq_r         [       PAGES];
+  logic [       CTX_W-1:0] owner_r       [                 PAGES];
+  logic [     ORDER_W-1:0] seq_r         [                 PAGES];
+  logic [     ORDER_W-1:0] new_seq;
+  logic [      PAGE_W-1:0] place_page_r  [NUM_CTX * 2 ** ORDER_W];
   logic [             1:0] rsv_gap_r;
 
   // Last-word releases on their way, from the pick register and the beat
   // buffer, and the pages left in each chain
   logic                    pick_frees;
   logic [BUFFER_DEPTH-1:0] beat_frees;
-  logic [      PAGE_W-1:0] beat_page     [BUFFER_DEPTH];
-  logic [       CTX_W-1:0] beat_ctx      [BUFFER_DEPTH];
+  logic [      PAGE_W-1:0] beat_page     [          BUFFER_DEPTH];
+  logic [       CTX_W-1:0] beat_ctx      [          BUFFER_DEPTH];
   logic [       PAGES-1:0] in_flight;
   logic [       PAGES-1:0] mine;
-  logic [     COUNT_W-1:0] pages_r       [     NUM_CTX];
-  logic [     COUNT_W-1:0] owned_count   [     NUM_CTX];
-  logic [             2:0] frees_held    [     NUM_CTX];
+  logic [     COUNT_W-1:0] pages_r       [               NUM_CTX];
+  logic [     COUNT_W-1:0] owned_count   [               NUM_CTX];
+  logic [            15:0] pages_total;
+  logic [             2:0] frees_held    [               NUM_CTX];
   logic [     NUM_CTX-1:0] chain_live;
-  logic [     ORDER_W-1:0] first_seq     [     NUM_CTX];
-  logic [     ORDER_W-1:0] length        [     NUM_CTX];
-  logic [             2:0] beats_held    [     NUM_CTX];
+  logic [     ORDER_W-1:0] first_seq     [               NUM_CTX];
+  logic [     ORDER_W-1:0] length        [               NUM_CTX];
+  logic [             2:0] beats_held    [               NUM_CTX];
 
   jmd_egress u_dut (
       .i_clk         (i_clk),
@@ -112,14 +118,17 @@ module egress_props
       .o_stat_blk_ctx(stat_blk_ctx)
   );
 
-  assign alloc      = u_dut.alloc;
+  assign unused = ^{llr_tvalid, llr_tdata, llr_tkeep, llr_tlast, llr_tid, lab_valid, lab_ctx, ctx_busy,
+                    stat_vec, stat_vec_ctx, stat_blk, stat_blk_ctx};
+
+  assign alloc = u_dut.alloc;
   assign alloc_page = u_dut.pool_page;
-  assign alloc_ctx  = u_dut.alloc_ctx_r;
-  assign free       = u_dut.page_free;
-  assign free_page  = u_dut.release_page;
-  assign free_ctx   = u_dut.release_ctx;
-  assign flush      = u_dut.finish;
-  assign flush_ctx  = u_dut.finish_ctx;
+  assign alloc_ctx = u_dut.alloc_ctx_r;
+  assign free = u_dut.page_free;
+  assign free_page = u_dut.release_page;
+  assign free_ctx = u_dut.release_ctx;
+  assign flush = u_dut.finish;
+  assign flush_ctx = u_dut.finish_ctx;
 
   // Reset in the first cycle
   always_ff @(posedge i_clk) begin
@@ -180,11 +189,14 @@ module egress_props
     end
   end
 
+  // The page at each place of each chain, so that two pages never share one
+  assign new_seq = u_dut.rsv_valid_r[alloc_ctx] ? seq_r[u_dut.rsv_page_r[alloc_ctx]] + 1'b1 : '0;
+
   always_ff @(posedge i_clk) begin
     if (alloc) begin
       owner_r[alloc_page] <= alloc_ctx;
-      seq_r[alloc_page] <= u_dut.rsv_valid_r[alloc_ctx] ?
-          seq_r[u_dut.rsv_page_r[alloc_ctx]] + 1'b1 : '0;
+      seq_r[alloc_page] <= new_seq;
+      place_page_r[{alloc_ctx, new_seq}] <= alloc_page;
     end
   end
 
@@ -219,7 +231,9 @@ module egress_props
       end
     end
     mine = held_r & ~in_flight;
+    pages_total = '0;
     for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      pages_total = pages_total + 16'(pages_r[ctx]);
       owned_count[ctx] = '0;
       for (int page = 0; page < PAGES; page++) begin
         owned_count[ctx] = owned_count[ctx] + COUNT_W'(held_r[page] && owner_r[page] == CTX_W'(ctx));
@@ -362,13 +376,10 @@ module egress_props
 
     // No two pages of one chain share a place
     for (genvar page = 0; page < PAGES; page++) begin : g_unique
-      for (genvar other = page + 1; other < PAGES; other++) begin : g_other
-        always_comb begin
-          if (i_rst_n) begin
-            h_unique :
-            assert (!mine[page] || !mine[other] || owner_r[page] != owner_r[other] ||
-              seq_r[page] != seq_r[other]);
-          end
+      always_comb begin
+        if (i_rst_n) begin
+          h_unique :
+          assert (!mine[page] || place_page_r[{owner_r[page], seq_r[page]}] == PAGE_W'(page));
         end
       end
     end
@@ -429,9 +440,7 @@ module egress_props
       if (i_rst_n) begin
         h_free_map : assert (u_dut.u_pool.free_r == ~held_r);
         h_free_count : assert (u_dut.u_pool.count_r == COUNT_W'($countones(u_dut.u_pool.free_r)));
-        h_pool_count :
-        assert (8'(u_dut.u_pool.count_r) + 8'(pages_r[0]) + 8'(pages_r[1]) + 8'(pages_r[2]) +
-          8'(pages_r[3]) == 8'(PAGES));
+        h_pool_count : assert (16'(u_dut.u_pool.count_r) + pages_total == 16'(PAGES));
         h_candidate :
         assert (!u_dut.u_pool.candidate_valid_r || u_dut.u_pool.free_r[u_dut.u_pool.candidate_r]);
       end

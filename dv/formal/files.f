@@ -22,6 +22,8 @@ dv/formal/merge_sva.sv
 dv/formal/axi_sva.sv
 dv/formal/ingress_sva.sv
 dv/formal/egress_sva.sv
+dv/formal/ingress_props.sv
+dv/formal/egress_props.sv
 dv/formal/tb_formal_reset.sv
 dv/formal/tb_formal_fifo.sv
 dv/formal/tb_formal_arb.sv

@@ -31,13 +31,18 @@ module ingress_props
   localparam logic [SLOT_W-1:0] PAGE_END = SLOT_W'(SMP_PAGE_WORDS);
   localparam logic [SLOT_W-1:0] LAST_SLOT = SLOT_W'(SMP_PAGE_WORDS - 1);
 
+  // verilator lint_off PROCASSINIT
   logic                       init_r = 1'b1;
+  // verilator lint_on PROCASSINIT
+  logic                       unused;
   logic                       scr_valid;
   logic      [     CTX_W-1:0] scr_ctx;
   logic      [  CREDIT_W-1:0] scr_count;
   logic                       scr_clear;
   logic      [   NUM_CTX-1:0] grp_valid;
-  grp_desc_t                  grp_desc      [NUM_CTX];
+  // verilator lint_off UNUSEDSIGNAL
+  grp_desc_t                  grp_desc      [               NUM_CTX];
+  // verilator lint_on UNUSEDSIGNAL
   logic                       vec_valid;
   vec_tag_t                   vec_tag;
   logic      [SMP_WORD_W-1:0] vec_data;
@@ -59,16 +64,19 @@ module ingress_props
 
   // Shadow of the pages the unit holds
   logic      [     PAGES-1:0] held_r;
-  logic      [     CTX_W-1:0] owner_r       [  PAGES];
-  logic      [   ORDER_W-1:0] seq_r         [  PAGES];
+  logic      [     CTX_W-1:0] owner_r       [                 PAGES];
+  logic      [   ORDER_W-1:0] seq_r         [                 PAGES];
+  logic      [   ORDER_W-1:0] new_seq;
+  logic      [    PAGE_W-1:0] place_page_r  [NUM_CTX * 2 ** ORDER_W];
   logic      [     PAGES-1:0] in_flight;
-  logic      [   COUNT_W-1:0] pages_r       [NUM_CTX];
-  logic      [   COUNT_W-1:0] owned_count   [NUM_CTX];
+  logic      [   COUNT_W-1:0] pages_r       [               NUM_CTX];
+  logic      [   COUNT_W-1:0] owned_count   [               NUM_CTX];
+  logic      [          15:0] pages_total;
   logic      [     PAGES-1:0] mine;
   logic      [   NUM_CTX-1:0] free_pending;
-  logic      [   ORDER_W-1:0] first_seq     [NUM_CTX];
-  logic      [   ORDER_W-1:0] length        [NUM_CTX];
-  logic      [  UNREAD_W-1:0] unread_r      [NUM_CTX];
+  logic      [   ORDER_W-1:0] first_seq     [               NUM_CTX];
+  logic      [   ORDER_W-1:0] length        [               NUM_CTX];
+  logic      [  UNREAD_W-1:0] unread_r      [               NUM_CTX];
   logic      [           1:0] read_gap_r;
 
   jmd_ingress u_dut (
@@ -103,14 +111,17 @@ module ingress_props
       .o_stat_ctx    (stat_ctx)
   );
 
-  assign alloc      = u_dut.alloc;
+  assign unused = ^{scr_valid, scr_ctx, scr_count, scr_clear, grp_valid, vec_valid, vec_tag,
+                    vec_data, smp_tready, stat_drop, stat_proto, stat_ctx};
+
+  assign alloc = u_dut.alloc;
   assign alloc_page = u_dut.pool_page;
-  assign alloc_ctx  = u_dut.vec_ctx;
-  assign free       = u_dut.page_free;
-  assign free_page  = u_dut.page_free_page;
-  assign free_ctx   = u_dut.page_free_ctx;
-  assign flush      = u_dut.pool_flush;
-  assign flush_ctx  = u_dut.pool_flush_ctx;
+  assign alloc_ctx = u_dut.vec_ctx;
+  assign free = u_dut.page_free;
+  assign free_page = u_dut.page_free_page;
+  assign free_ctx = u_dut.page_free_ctx;
+  assign flush = u_dut.pool_flush;
+  assign flush_ctx = u_dut.pool_flush_ctx;
 
   // Reset in the first cycle
   always_ff @(posedge i_clk) begin
@@ -193,11 +204,14 @@ module ingress_props
     end
   end
 
+  // The page at each place of each chain, so that two pages never share one
+  assign new_seq = u_dut.wr_valid_r[alloc_ctx] ? seq_r[u_dut.wr_page_r[alloc_ctx]] + 1'b1 : '0;
+
   always_ff @(posedge i_clk) begin
     if (alloc) begin
       owner_r[alloc_page] <= alloc_ctx;
-      seq_r[alloc_page] <= u_dut.wr_valid_r[alloc_ctx] ?
-          seq_r[u_dut.wr_page_r[alloc_ctx]] + 1'b1 : '0;
+      seq_r[alloc_page] <= new_seq;
+      place_page_r[{alloc_ctx, new_seq}] <= alloc_page;
     end
   end
 
@@ -212,7 +226,9 @@ module ingress_props
       end
     end
     mine = held_r & ~in_flight;
+    pages_total = '0;
     for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      pages_total = pages_total + 16'(pages_r[ctx]);
       owned_count[ctx] = '0;
       for (int page = 0; page < PAGES; page++) begin
         owned_count[ctx] = owned_count[ctx] + COUNT_W'(held_r[page] && owner_r[page] == CTX_W'(ctx));
@@ -363,13 +379,11 @@ module ingress_props
 
     // No two pages of one chain share a place
     for (genvar page = 0; page < PAGES; page++) begin : g_unique
-      for (genvar other = page + 1; other < PAGES; other++) begin : g_other
-        always_comb begin
-          if (i_rst_n) begin
-            h_unique :
-            assert (!mine[page] || !mine[other] || owner_r[page] != owner_r[other] ||
-              u_dut.flush_wait_r[owner_r[page]] || seq_r[page] != seq_r[other]);
-          end
+      always_comb begin
+        if (i_rst_n) begin
+          h_unique :
+          assert (!mine[page] || u_dut.flush_wait_r[owner_r[page]] ||
+                place_page_r[{owner_r[page], seq_r[page]}] == PAGE_W'(page));
         end
       end
     end
@@ -404,9 +418,7 @@ module ingress_props
       if (i_rst_n) begin
         h_free_map : assert (u_dut.u_pool.free_r == ~held_r);
         h_free_count : assert (u_dut.u_pool.count_r == COUNT_W'($countones(u_dut.u_pool.free_r)));
-        h_pool_count :
-        assert (8'(u_dut.u_pool.count_r) + 8'(pages_r[0]) + 8'(pages_r[1]) + 8'(pages_r[2]) +
-          8'(pages_r[3]) == 8'(PAGES));
+        h_pool_count : assert (16'(u_dut.u_pool.count_r) + pages_total == 16'(PAGES));
         h_candidate :
         assert (!u_dut.u_pool.candidate_valid_r || u_dut.u_pool.free_r[u_dut.u_pool.candidate_r]);
       end

@@ -1,6 +1,8 @@
-// jmd_egress under random traffic, checked by egress_sva. Groups are
-// reserved as jmd_sched does it and their vectors follow later, whole and in
-// issue order. A context reset bumps the epoch and ends in a flush.
+// jmd_egress under random traffic, checked by egress_sva and by the
+// immediate assertions of the proof harness, invariants included, on a copy
+// of the unit. Groups are reserved as jmd_sched does it and their vectors
+// follow later, whole and in issue order. A context reset bumps the epoch
+// and ends in a flush.
 module tb_formal_egress
   import jmd_pkg::*;
 (
@@ -125,6 +127,26 @@ module tb_formal_egress
       reading[ctx] = u_dut.rd_slot_r[ctx] != PAGE_END;
     end
   end
+
+  egress_props #(
+      .CHAIN(1'b1)
+  ) u_props (
+      .i_clk       (i_clk),
+      .i_rst_n     (rst_n),
+      .i_valid     (valid),
+      .i_vec       (vec),
+      .i_rsv       (rsv),
+      .i_rsv_ctx   (rsv_ctx),
+      .i_rsv_words (rsv_words),
+      .i_llr_tready(llr_tready),
+      .i_lcr_valid (lcr_valid),
+      .i_lcr_ctx   (lcr_ctx),
+      .i_lcr_count (lcr_count),
+      .i_egr_rsv   (egr_rsv),
+      .i_egr_ceil  (egr_ceil),
+      .i_ctx_epoch (ctx_epoch),
+      .i_ctx_flush (ctx_flush)
+  );
 
   egress_sva u_sva (
       .i_clk       (i_clk),

@@ -1,6 +1,8 @@
-// jmd_ingress under random traffic, checked by ingress_sva. Contexts are
-// enabled, reset and flushed as jmd_ctx does it, groups are taken when they
-// reach the head, and their vectors are read at most every four cycles.
+// jmd_ingress under random traffic, checked by ingress_sva and by the
+// immediate assertions of the proof harness, invariants included, on a copy
+// of the unit. Contexts are enabled, reset and flushed as jmd_ctx does it,
+// groups are taken when they reach the head, and their vectors are read at
+// most every four cycles.
 module tb_formal_ingress
   import jmd_pkg::*;
 (
@@ -97,6 +99,26 @@ module tb_formal_ingress
       .o_stat_drop   (stat_drop),
       .o_stat_proto  (stat_proto),
       .o_stat_ctx    (stat_ctx)
+  );
+
+  ingress_props #(
+      .CHAIN(1'b1)
+  ) u_props (
+      .i_clk         (i_clk),
+      .i_rst_n       (rst_n),
+      .i_smp_tvalid  (smp_tvalid),
+      .i_smp_tdata   (smp_tdata),
+      .i_smp_tdest   (smp_tdest),
+      .i_smp_tuser   (smp_tuser),
+      .i_smp_tlast   (smp_tlast),
+      .i_grp_take    (grp_take),
+      .i_grp_take_ctx(grp_take_ctx),
+      .i_rd_valid    (rd_valid),
+      .i_rd_tag      (rd_tag),
+      .i_ctx_state   (ctx_state),
+      .i_ctx_enable  (ctx_enable),
+      .i_ctx_flush   (ctx_flush),
+      .i_smp_ceil    (smp_ceil)
   );
 
   ingress_sva u_sva (
