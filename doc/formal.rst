@@ -1,16 +1,18 @@
 Juvisy-MUD formal verification
 ==============================
 
-Six units hold the properties that random simulation is most likely to miss.
-The FIFO must lose, duplicate and reorder nothing, the round-robin arbiter
-must grant one requester and serve every request in bounded time, and the
-page pool shared by ``jmd_ingress`` and ``jmd_egress`` must give each page to
-one owner at a time. The channel-state bank must take only legal transitions
-and keep its release flags right, the bitonic merge of ``jmd_bmrg`` must
-return a sorted list drawn from its inputs, and the AXI read master must never
-reuse an ID that is still outstanding. We prove each of them with SymbiYosys
-at small parameters and check the same properties as concurrent SVA in a
-Verilator testbench with random stimulus.
+Eight units hold the properties that random simulation is most likely to
+miss. The FIFO must lose, duplicate and reorder nothing, the round-robin
+arbiter must grant one requester and serve every request in bounded time, and
+the page pool shared by ``jmd_ingress`` and ``jmd_egress`` must give each page
+to one owner at a time, while those two units must free only pages they hold.
+The channel-state bank must take only legal transitions and keep its release
+flags right, the bitonic merge of ``jmd_bmrg`` must return a sorted list
+drawn from its inputs, and the AXI read master must never reuse an ID that is
+still outstanding. We prove each of them with SymbiYosys at small parameters,
+the page ownership of the two users only in part (see Page users), and check
+the same properties as concurrent SVA in a Verilator testbench with random
+stimulus.
 
 Every proof wraps its unit in a harness module named after its file
 (``fifo_props`` in ``dv/formal/fifo_props.sv`` and so on) whose inputs are
@@ -34,7 +36,9 @@ SymbiYosys returns 0 and its ``status`` file reads PASS, so FAIL, ERROR,
 UNKNOWN, TIMEOUT or a missing status stops the build. Each task has a limit of
 600 s inside SymbiYosys and 660 s around it. A single task runs as
 ``make formal-<file>-<task>``, for example ``make formal-pool-pages8``, and
-the testbench alone as ``make formal-sva``.
+the testbench alone as ``make formal-sva``. The two ownership proofs of the
+page users take far longer than the rest, so they run only under
+``make formal-chain`` with a limit of 3,600 s each (see Page users).
 
 Proofs
 ------
@@ -65,7 +69,15 @@ merge-n8_keep16    jmd_bitonic_merge N 8, KEEP 16, one register       smtbmc yic
 merge-n16_keep16   jmd_bitonic_merge N 16, KEEP 16, two registers     smtbmc yices    unbounded, k = 4   proved 18
 axi-ctx4           jmd_axi_rd        reduced build (4 contexts), 8    smtbmc bitwuzla unbounded, k = 1   proved 7
                                      trackers, 2-bit tag
+ingress-rules      jmd_ingress       reduced build (4 contexts, 32    smtbmc yices    unbounded, k = 1   proved 2
+                                     pages)
+egress-rules       jmd_egress        reduced build (4 contexts, 64    smtbmc bitwuzla unbounded, k = 1   proved 3
+                                     pages), packer cut
 ================== ================= ================================ =============== ================== ====== =======
+
+The two page-user rows come from a later run of ``make formal`` with
+``JOBS=2`` on the same machine under a heavier load, which took 620 s in all.
+The other rows were not updated from that run.
 
 WIDTH 1025 is the narrowest word that makes a 4-deep ``jmd_fifo`` use its RAM
 and output buffer. The merges cover every size that ``jmd_bmrg`` builds: in
@@ -141,6 +153,23 @@ p_reads_busy         jmd_axi_rd        ``o_ctx_reads`` is high while the context
 p_beat_once          jmd_axi_rd        every beat from the interconnect leaves two cycles later
 p_beat_only          jmd_axi_rd        no other beat leaves
 p_beat_request       jmd_axi_rd        each beat carries the context, tag and beat index of its request
+p_free_not_flushed   jmd_ingress,      no free names the context whose pages the pool flushes in that cycle
+                     jmd_egress
+p_flush_no_alloc     jmd_ingress,      no page is taken for the context the pool flushes in that cycle
+                     jmd_egress
+p_free_held          jmd_ingress,      every free names a page the unit holds (chain tasks)
+                     jmd_egress
+p_free_owner         jmd_ingress,      that page was taken by the context that frees it (chain tasks)
+                     jmd_egress
+p_free_not_taken     jmd_ingress,      no free names the page taken in the same cycle (chain tasks)
+                     jmd_egress
+p_alloc_not_held     jmd_ingress,      a page taken is not held already (chain tasks)
+                     jmd_egress
+p_page_reachable     jmd_ingress,      every held page lies in its context's chain between the reader and
+                     jmd_egress        the newest page, or its free is on its way, or (ingress) the
+                                       context waits for its pool flush (chain tasks)
+p_drained            jmd_ingress       a context whose stored vectors were all read holds at most one page,
+                                       unless a free is on its way or its pool flush waits (chain task)
 ==================== ================= ==================================================================
 
 In the FIFO harness any push can be marked, and a later one too while the
@@ -161,6 +190,59 @@ per-context counts to the harness. These invariants are proved along with the
 properties but are not repeated as SVA, since the units' own assertions cover
 the counts in simulation.
 
+Page users
+----------
+
+The harnesses of ``jmd_ingress`` and ``jmd_egress`` keep a shadow map of the
+pages each unit holds, taken from the unit's own pool requests: a bit per
+page, set by an allocation and cleared by a free or by the pool flush of the
+page's owner, and the owner that took it. A free of a clear bit, of another
+context's page or of the same page twice fails ``p_free_held`` or
+``p_free_owner``. Each held page also records its place in its context's
+chain, counted from the page the context took when its chain was last empty,
+and the harness keeps the page at every place of every chain, so that no two
+pages share a place. With these the harness says which pages lie between the
+reader and the newest page without walking the links, and
+``p_page_reachable`` states that no page leaks. A page may be held only while
+the unit can still free it, by reading past it or by the pool flush of its
+context.
+
+For example, an ingress context that has stored 40 vectors holds three pages,
+for vectors 0 to 15, 16 to 31 and 32 to 39, at places 0, 1 and 2. When
+vector 15 is read, the reader follows the link of the first page to the
+second, and the first page enters the three-cycle free delay line. The chain
+now runs from the second page to the third, and the first page stays held only
+until its free reaches the pool.
+
+The chain invariants (``h_*``) tie the pointers, the links, the ingress free
+delay line, the egress pick register and beat buffer, and the pool's free map,
+owners and counts to the shadow. For the egress they also keep the metadata
+of each context's head word equal to the metadata RAM, because a half-sent
+word whose metadata changed between its two picks would leave without the
+beat that releases it.
+
+Each unit has two tasks. The rules task proves ``p_free_not_flushed`` and
+``p_flush_no_alloc`` with the few invariants they need (no store, read or free
+of an ingress context that waits for its pool flush, and the egress beats in
+flight per context), and finishes in seconds. The chain task is written to
+prove every property of the table. In the ingress chain task the receiver and
+the credit unit are cut, and the fact that the rules task proves about them
+(no credit and no stored vector of a context that waits for its pool flush)
+is assumed instead. In the egress tasks the packer and the LLR data from the
+word RAM are cut, so words arrive for any context with any metadata.
+
+The chain tasks have 192 (ingress) and 337 (egress) assertions and run under
+``make formal-chain``. Neither has finished. Run as that target runs them, on
+the shared build machine where each solver got about a quarter of a core,
+both stopped at TIMEOUT after 3,600 s in the induction step. Earlier forms of
+the same invariants, with page pairs or per-context page counts in place of
+the page at each place, ran for up to 3,600 s without an answer either. Both
+tasks are therefore undecided, and the properties marked as chain tasks in
+the table are not proved. They
+are checked in simulation only, where the SVA benches run them together with
+every immediate assertion of the two harnesses, the chain invariants
+included, and no run has failed.
+
 Assumptions
 -----------
 
@@ -177,30 +259,46 @@ jmd_page_pool     owners are below OWNERS
 jmd_bitonic_merge both input lists ascend and all 2N keys are different
 jmd_axi_rd        read data comes only on an ID whose address was accepted and whose last beat is
                   still to come
+jmd_ingress       reads come at most every four cycles, each of a vector stored and not yet read since
+                  the context's last flush (``jmd_sched`` reads only vectors of groups it has taken)
+jmd_ingress       a context is enabled only while its ``o_ctx_busy`` is low and not in the cycle of its
+                  flush (``jmd_ctx`` enables only from DISABLED, entered once the busy flags fell)
+jmd_egress        reservations come at most every four cycles, for at least one word and at most
+                  ``o_words_avail``
+jmd_egress        the packer writes a word only where the writer of its context has an allocated slot
+                  (a group's pages are taken at its reservation, long before its words arrive)
+jmd_ingress,      a page is taken only while the pool offers one (chain tasks only)
+jmd_egress
 ================= ===================================================================================
 
 These are the rules the units' users keep, as the pool's and the merge's own
-comments and assertions state them. Whether ``jmd_ingress`` and ``jmd_egress``
-keep the two pool rules is not proved here. In the AXI proof every request
-field, the limits, QUIESCE, the flushes, ``ARREADY`` and the order and
-interleaving of read data are free.
+comments and assertions state them. The rules tasks prove that ``jmd_ingress``
+and ``jmd_egress`` keep the second pool rule. The first, that a page is taken
+only while one is offered, is assumed by the chain tasks and not proved. It
+rests on the credit and space accounting of the two units, which their own
+assertions (``a_alloc_ready``, ``a_pool_covers_shared`` and
+``a_pool_covers_entitlement``) check only in simulation. In the AXI proof
+every request field, the limits, QUIESCE, the flushes, ``ARREADY`` and the
+order and interleaving of read data are free.
 
 The pool's frees are not constrained. Its users must free only pages they
 hold, must not free a page in the cycle its owner is flushed, and must not
 name one page on two ports at once, and the pool's own ``a_free_held`` and
-``a_free_not_flushed`` check the first two in the ingress and egress tests. We
-do not prove that the users keep these rules. Instead the proof says what the
-pool does when they break them, which is what a designer needs to judge the
-damage of such a bug. We call a free stray when its page is not held, is
-returned by the flush of the same cycle or was already named by a lower port.
-A stray free leaves the free map and the candidate as they were, so no page is
-handed out twice, but it adds one to ``o_free_count`` and takes one from the
-count of the page's recorded owner (unless that owner is being flushed). A
-later flush of that owner adds its count to the free count, which takes the
-owner's stray frees back out. The one exception is a free of the very page
-being allocated in that cycle: that page stays in the free map while its
-taker holds it, so it will be handed out a second time (``p_reissued``). The
-other properties are not checked after such a free until the next reset.
+``a_free_not_flushed`` check the first two in the ingress and egress tests.
+The rules tasks prove the second for both users, and the chain tasks are
+written to prove the first (see Page users). The pool proof itself does not
+rely on them. Instead it says what the pool does when they are broken, which
+is what a designer needs to judge the damage of such a bug. We call a free
+stray when its page is not held, is returned by the flush of the same cycle or
+was already named by a lower port. A stray free leaves the free map and the
+candidate as they were, so no page is handed out twice, but it adds one to
+``o_free_count`` and takes one from the count of the page's recorded owner
+(unless that owner is being flushed). A later flush of that owner adds its
+count to the free count, which takes the owner's stray frees back out. The one
+exception is a free of the very page being allocated in that cycle: that page
+stays in the free map while its taker holds it, so it will be handed out a
+second time (``p_reissued``). The other properties are not checked after such
+a free until the next reset.
 
 For example, if ``jmd_egress`` freed page 3 twice, the pool would report one
 page more free than it has until the owner is flushed. If the second free
@@ -227,6 +325,19 @@ only such commands. The run ends with a count of the situations the checks
 need (marked words popped, full FIFOs, longest arbiter waits, flushes of held
 pages, bank transitions, merge checks, requests at the AXI limit, quiesced
 cycles and interleaved bursts) and fails if any count is zero.
+
+The page users run at the full build's sizes too (16 contexts, 128 ingress and
+64 egress pages), with the unit's own assertions attached. The ingress gets
+sample beats in pairs with rare protocol errors, contexts that are enabled,
+reset and flushed as ``jmd_ctx`` does it, takes of head groups and reads of
+taken vectors. The egress gets reservations of one-group blocks, the group's
+vectors a dozen cycles later, random LLR credits and backpressure, and context
+resets that move the epoch on and end in a flush. Their counts are page frees,
+reads into the next page, flushes of held pages and drained contexts holding
+their open page (ingress), and page frees, flushes of a live chain and
+half-sent words (egress). Each bench also instantiates its proof harness on a
+copy of the unit driven by the same stimulus, so the harness's immediate
+assertions, the ``h_*`` chain invariants included, run on the same traffic.
 
 The testbench is built twice. The second build (``sva-stray``) sets ``STRAY``,
 so that each pool port also frees a random page now and then, held or not,
@@ -268,16 +379,25 @@ busy tracker picked         ``!trk_busy_r[t]`` to ``trk_busy_r[t]``     axi-ctx4
 limit off by one            ``<`` to ``<=`` in ``below_limit_r``        axi-ctx4 bounded FAIL p_limit, step 2                                  a_limit (own)              a_limit
 tag of the wrong tracker    ``trk_tag_r[trk_free_idx]`` on a beat       axi-ctx4 bounded FAIL p_beat_request, step 6                           a_beat_request             a_beat_request
 completion to wrong context ``arb_grant_idx`` in place of ``r_ctx``     axi-ctx4 bounded FAIL p_reads_busy, step 6                             a_reads_busy               a_reads_busy
+ingress free on a flush     last stage without ``!i_ctx_flush``         ingress-rules UNKNOWN, induction fails p_free_not_flushed              not run                    not run
+egress flush too early      ``out_idle`` left out of ``finish_ready``   egress-rules UNKNOWN, induction fails p_free_not_flushed               not run                    not run
 =========================== =========================================== ====================================================================== ========================== =======================
 
-Every proof that stopped at UNKNOWN is marked as bounded in the table, with
-the property that the bounded run found violated. The FIFO read pointer fault
-first shows up in the AXI bench, whose address queue is a ``jmd_fifo``. Run
-past that first failure, the FIFO bench fails ``a_first_word`` and
-``a_second_word`` as well. ``(own)`` marks an assertion of the unit itself.
-The three pool proofs were run again after the pool harness stopped assuming
-that only held pages are freed, with the results shown. The SVA columns of
-those rows come from the earlier harness and were not run again.
+Apart from the two page-user rows, every proof that stopped at UNKNOWN is
+marked as bounded in the table, with the property that the bounded run found
+violated. The FIFO read pointer fault first shows up in the AXI bench, whose
+address queue is a ``jmd_fifo``. Run past that first failure, the FIFO bench
+fails ``a_first_word`` and ``a_second_word`` as well. ``(own)`` marks an
+assertion of the unit itself. The three pool proofs were run again after the
+pool harness stopped assuming that only held pages are freed, with the results
+shown. The SVA columns of those rows come from the earlier harness and were
+not run again.
+
+The two page-user faults stopped at UNKNOWN with the induction failing on the
+planted property. No bounded run was made, because a page is freed only after
+its sixteen words were written and read, far deeper than the ten steps that a
+bounded run of the ingress reached in a minute. The SVA benches were not run
+on them.
 
 Known limits
 ------------
@@ -285,9 +405,12 @@ Known limits
 * ``jmd_page_pool`` with two free ports is proved at 4 pages and 2 owners. At
   8 pages and 4 owners the same proof did not finish within 280 s. Both users
   build the pool with one free port, which is proved at 8 pages.
-* That ``jmd_ingress`` and ``jmd_egress`` free only pages they hold is not
-  proved. The pool proof shows what a stray free would do instead (see
-  Assumptions).
+* For ``jmd_ingress`` and ``jmd_egress`` the pool rules on flushes are
+  proved. That they free only pages they hold, never twice, and leak none is
+  not proved, because the chain tasks that state it are undecided (see Page
+  users), so it is checked in simulation only. The chain tasks also assume that the
+  pool has a page whenever one is taken, which is not proved either. The pool
+  proof shows what a stray free would do (see Assumptions).
 * The drop and error marking of the AXI master (``o_beat_drop``,
   ``o_beat_error``) and its 4 KB rule are not among the properties.
 * ``jmd_bmrg`` is covered through its merge network only. Its tree, frame
