@@ -1,0 +1,781 @@
+// Release tests: faults, sample space, register rules, read limits and shares
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <memory>
+
+#include "tb_tests.h"
+
+namespace tb {
+namespace {
+
+using jmd::Cplx;
+using jmd::Mode;
+
+std::string ctx_name(int c) { return "ctx=" + std::to_string(c); }
+
+// The estimator places channel blocks of context c in the 4 GB window at 0x80_0000_0000 + (c << 32)
+constexpr uint64_t kChannelWindow = 0x8000000000ull;
+
+int read_owner(Harness &h, uint64_t addr) {
+  if (addr >= kChannelWindow) return int((addr - kChannelWindow) >> 32);
+  for (int c = 0; c < h.num_ctx; c++) {
+    const uint64_t base = h.est.ring_base(c);
+    if (base != 0 && addr >= base && addr < base + 16 * uint64_t(h.est.ring_entries(c))) return c;
+  }
+  return -1;
+}
+
+// Read addresses accepted on AR, by context
+struct ReadLog {
+  explicit ReadLog(int n) : reads(n, 0), ring_reads(n, 0), last(n, -1) {}
+  std::vector<long> reads;
+  std::vector<long> ring_reads;
+  std::vector<long> last;
+};
+
+std::shared_ptr<ReadLog> watch_reads(Harness &h) {
+  auto log = std::make_shared<ReadLog>(h.num_ctx);
+  Harness *hp = &h;
+  h.env.every_cycle([log, hp] {
+    const Ports &p = hp->env.ports();
+    if (!p.rst_n || !p.m_arvalid || !p.m_arready) return;
+    const int c = read_owner(*hp, p.m_araddr);
+    if (c < 0 || c >= hp->num_ctx) return;
+    log->reads[c]++;
+    log->last[c] = hp->env.cycle();
+    if (p.m_araddr < kChannelWindow) log->ring_reads[c]++;
+  });
+  return log;
+}
+
+void expect_fault(Harness &h, int ctx, uint32_t cause) {
+  h.wait_state(ctx, reg::kFaulted, 50000);
+  const uint32_t base = reg::ctx(ctx, 0);
+  const uint32_t fault = h.regs.read(base + reg::kFault);
+  if (fault != cause) h.env.fail(ctx_name(ctx) + ": FAULT " + hex(fault) + ", expected " + hex(cause));
+  const uint32_t evt = h.regs.read(base + reg::kEvent);
+  if (!(evt & reg::kEvtFault)) h.env.fail(ctx_name(ctx) + ": EVENT.FAULT not set, EVENT " + hex(evt));
+  if (!((h.regs.read(reg::kIrqStatus) >> ctx) & 1)) h.env.fail("IRQ_STATUS bit " + std::to_string(ctx) + " not set on a fault");
+}
+
+// Runs a while and fails if the context issued a read in that time
+void expect_no_reads(Harness &h, const ReadLog &log, int ctx, long cycles, const std::string &why) {
+  const long before = log.reads[ctx];
+  h.env.run(cycles);
+  if (log.reads[ctx] != before)
+    h.env.fail(ctx_name(ctx) + ": " + std::to_string(log.reads[ctx] - before) + " reads issued " + why +
+               ", the last at cycle " + std::to_string(log.last[ctx]));
+}
+
+int64_t clip16(double v) { return int64_t(std::clamp(std::nearbyint(v), -32767.0, 32767.0)); }
+
+// A block whose descriptor gives desc_len vectors while the stream carries
+// stream_len. The LLRs of the first expect_len vectors are expected and may be
+// lost. A descriptor in raw replaces the encoded one.
+void send_mismatched(Harness &h, int ctx, int desc_len, int stream_len, int expect_len,
+                     const std::vector<uint8_t> &raw = {}) {
+  static long next_id = 1000000;
+  static const double amp[3] = {0.70710678118654752, 0.31622776601683794, 0.15430334996209191};
+  const Mode m = h.mode(ctx);
+  const jmd::Build &b = h.build;
+  auto &rng = h.env.rng();
+  std::normal_distribution<double> gauss(0.0, std::sqrt(0.5));
+
+  std::vector<std::vector<Cplx>> hm(m.nr, std::vector<Cplx>(m.nt));
+  for (auto &row : hm)
+    for (auto &e : row) e = Cplx{clip16(gauss(rng) * 1600.0), clip16(gauss(rng) * 1600.0)};
+  const double sigma2 = m.nt * 0.61 / std::pow(10.0, 1.5);
+  const uint32_t nv = uint32_t(std::llround(sigma2 * 4194304.0));
+  const size_t size = (16 + 4 * size_t(m.nr * m.nt) + 15) & ~size_t(15);
+  std::vector<uint8_t> bytes(size);
+  for (auto &x : bytes) x = uint8_t(rng());
+  for (int i = 0; i < 4; i++) bytes[i] = uint8_t(nv >> (8 * i));
+  for (int i = 0; i < m.nr; i++)
+    for (int j = 0; j < m.nt; j++) {
+      const uint32_t word = uint32_t(uint16_t(hm[i][j].re)) | uint32_t(uint16_t(hm[i][j].im)) << 16;
+      for (int k = 0; k < 4; k++) bytes[16 + 4 * size_t(j * m.nr + i) + k] = uint8_t(word >> (8 * k));
+    }
+  const uint64_t addr = h.est.place_channel(ctx, bytes);
+  h.est.post(ctx, addr, desc_len, raw);
+  const jmd::QrResult qr = jmd::sorted_qr(b, m, hm, nv);
+
+  ExpectedBlock e;
+  e.ctx = ctx;
+  e.id = next_id++;
+  e.desc = -1;
+  e.mode = m;
+  e.len = expect_len;
+  e.may_drop = true;
+  const double noise = std::sqrt(sigma2) * 2048.0;
+  for (int v = 0; v < stream_len; v++) {
+    std::vector<Cplx> y(16);
+    std::vector<double> xr(m.nt), xi(m.nt);
+    for (int j = 0; j < m.nt; j++) {
+      xr[j] = (2 * h.env.uniform(0, m.pam() - 1) - (m.pam() - 1)) * amp[m.mod];
+      xi[j] = (2 * h.env.uniform(0, m.pam() - 1) - (m.pam() - 1)) * amp[m.mod];
+    }
+    for (int i = 0; i < 16; i++) {
+      if (i >= m.nr) {
+        y[i] = Cplx{int64_t(int16_t(rng())), int64_t(int16_t(rng()))};
+        continue;
+      }
+      double re = gauss(rng) * noise, im = gauss(rng) * noise;
+      for (int j = 0; j < m.nt; j++) {
+        re += double(hm[i][j].re) * xr[j] - double(hm[i][j].im) * xi[j];
+        im += double(hm[i][j].re) * xi[j] + double(hm[i][j].im) * xr[j];
+      }
+      y[i] = Cplx{clip16(re), clip16(im)};
+    }
+    SampleVector sv;
+    sv.ctx = ctx;
+    sv.block = e.id;
+    sv.index = v;
+    sv.first = v == 0;
+    sv.last = v == stream_len - 1;
+    for (int i = 0; i < 16; i++) sv.feeds[i] = uint32_t(uint16_t(y[i].re)) | uint32_t(uint16_t(y[i].im)) << 16;
+    h.chan.push(sv);
+    if (v < expect_len) {
+      const std::vector<int8_t> llr = jmd::detect(b, m, qr, std::vector<Cplx>(y.begin(), y.begin() + b.nr_max));
+      e.llrs.insert(e.llrs.end(), llr.begin(), llr.end());
+    }
+  }
+  if (expect_len > 0) h.sb.expect(std::move(e));
+}
+
+// Background traffic: the listed contexts get a new block whenever they run low
+void keep_busy(Harness &h, const std::vector<int> &ctxs, bool &on) {
+  Harness *hp = &h;
+  const std::vector<int> list = ctxs;
+  bool *flag = &on;
+  h.env.every_cycle([hp, list, flag] {
+    if (!*flag) return;
+    for (int c : list)
+      if (hp->sb.pending(c) < 2 && hp->chan.queued(c) < 40) hp->send(c, hp->env.uniform(20, 60), random_channel(*hp));
+  });
+}
+
+// ---------------------------------------------------------------------------
+// Descriptor faults: length 0, unaligned address and nonzero reserved fields
+
+void test_rel_desc_err(Harness &h) {
+  h.start();
+  auto log = watch_reads(h);
+  const int victim = 1;
+  std::vector<int> ctxs, others;
+  for (int c = 0; c < std::min(h.num_ctx, 4); c++) {
+    h.setup(c, setup_of(random_mode(h)));
+    ctxs.push_back(c);
+    if (c != victim) others.push_back(c);
+  }
+  bool busy = true;
+  keep_busy(h, others, busy);
+
+  const char *names[4] = {"length 0", "address not a multiple of 16", "bits 63:40 set", "bits 127:80 set"};
+  for (int kind = 0; kind < 4; kind++) {
+    // Two good blocks first, then the bad descriptor with a good one behind it
+    for (int k = 0; k < 2; k++) h.send(victim, h.env.uniform(10, 40), random_channel(h));
+    h.env.wait_until([&] { return h.sb.pending(victim) == 0; }, 100000, "the victim's good blocks");
+    h.env.wait_until([&] { return h.est.unposted(victim) == 0 && !h.est.doorbell_pending(victim); }, 5000,
+                     "the victim's doorbell");
+    const uint16_t index = h.est.prod(victim);
+    std::vector<uint8_t> raw;
+    // No channel block is placed there, so the read checker fails a read of it
+    const uint64_t channel = kChannelWindow + (uint64_t(victim) << 32) + 0x40000000ull + 0x1000 * uint64_t(kind);
+    switch (kind) {
+      case 0: raw = descriptor_bytes(channel, 0); break;
+      case 1: raw = descriptor_bytes(channel + 8 * uint64_t(h.env.uniform(0, 1)) + 4 * uint64_t(h.env.uniform(0, 1)) + 4, 20); break;
+      case 2:
+        raw = descriptor_bytes(channel, 20);
+        raw[5 + h.env.uniform(0, 2)] |= uint8_t(1 << h.env.uniform(0, 7));
+        break;
+      default:
+        raw = descriptor_bytes(channel, 20);
+        raw[10 + h.env.uniform(0, 5)] |= uint8_t(1 << h.env.uniform(0, 7));
+        break;
+    }
+    h.sb.allow_drop(victim);
+    h.est.post(victim, channel, 20, raw);
+    h.send(victim, 20, random_channel(h));
+    h.sb.allow_drop(victim);
+
+    expect_fault(h, victim, reg::kFaultDesc);
+    const uint32_t cons = read_ctx(h, victim, reg::kRingCons);
+    h.info(std::string("desc_err: ") + names[kind] + ": DESC_ERR, RING_CONS " + std::to_string(cons) + ", descriptor " +
+           std::to_string(index));
+    if (cons != index)
+      h.env.fail(ctx_name(victim) + ": RING_CONS " + std::to_string(cons) + " after a descriptor fault (" + names[kind] +
+                 "), expected the bad descriptor's index " + std::to_string(index));
+    expect_no_reads(h, *log, victim, 3000, "after the descriptor fault");
+    if (read_ctx(h, victim, reg::kRingCons) != index) h.env.fail(ctx_name(victim) + ": RING_CONS moved while FAULTED");
+    for (int c : others)
+      if (read_ctx(h, c, reg::kFault) != 0 || (read_ctx(h, c, reg::kCtxState) & 7) != reg::kRunning)
+        h.env.fail(ctx_name(c) + " stopped or faulted with context " + std::to_string(victim));
+
+    h.reset_ctx(victim, true);
+    clear_stats(h, victim);
+    h.enable(victim);
+  }
+  busy = false;
+  for (int c : ctxs) h.send(c, h.env.uniform(10, 40), random_channel(h));
+  h.finish_clean(ctxs);
+}
+
+// ---------------------------------------------------------------------------
+// Block length mismatch between the stream and the descriptor
+
+void test_rel_len_err(Harness &h) {
+  h.start();
+  auto log = watch_reads(h);
+  const int victim = 1;
+  std::vector<int> ctxs, others;
+  for (int c = 0; c < std::min(h.num_ctx, 4); c++) {
+    h.setup(c, setup_of(c == victim ? make_mode(std::min(8, h.build.nr_max), 2, 1, 8) : random_mode(h)));
+    ctxs.push_back(c);
+    if (c != victim) others.push_back(c);
+  }
+  bool busy = true;
+  keep_busy(h, others, busy);
+
+  struct Case {
+    int desc_len, stream_len;
+    const char *what;
+  };
+  // A long stream block may leave the descriptor's vectors and nothing beyond.
+  // A short one may leave its vectors, never more. Whether the LLRs of such a
+  // block end in TLAST is not specified, and the scoreboard expects TLAST at
+  // the descriptor's length, so no descriptor here ends on a full group (where
+  // every vector it gives can be issued before the fault).
+  const Case cases[] = {{20, 25, "stream 5 vectors longer"},
+                        {35, 48, "stream longer, past a group boundary"},
+                        {33, 34, "stream one vector longer"},
+                        {40, 10, "stream ends short inside the first group"},
+                        {40, 20, "stream ends short after a full group"}};
+  for (const Case &cs : cases) {
+    h.send(victim, h.env.uniform(10, 40), random_channel(h));
+    h.env.wait_until([&] { return h.sb.pending(victim) == 0; }, 100000, "the victim's good block");
+    const long beats = h.dec.beats[victim];
+    const int lpv = h.mode(victim).llrs_per_vector();
+    // The stream stops after the last full group inside both lengths until
+    // that group has left, then the rest follows
+    const int full = std::min(cs.desc_len, cs.stream_len) / 16 * 16;
+    if (full > 0)
+      h.chan.on_sent = [&](const SampleVector &v, long) {
+        if (v.ctx == victim && v.index == full - 1 && v.block >= 1000000) h.chan.hold[victim] = true;
+      };
+    send_mismatched(h, victim, cs.desc_len, cs.stream_len, std::min(cs.desc_len, cs.stream_len));
+    if (full > 0) {
+      h.env.wait_until([&] {
+        const ExpectedBlock *e = h.sb.head(victim);
+        return e && e->id >= 1000000 && e->offset >= size_t(full * lpv);
+      }, 50000, "the full groups inside the descriptor's length to leave");
+      h.chan.on_sent = nullptr;
+      h.chan.hold[victim] = false;
+    }
+    expect_fault(h, victim, reg::kFaultLen);
+    h.info(std::string("len_err: ") + cs.what + " (descriptor " + std::to_string(cs.desc_len) + ", stream " +
+           std::to_string(cs.stream_len) + "): LEN_ERR after " + std::to_string(h.dec.beats[victim] - beats) +
+           " LLR beats, " + std::to_string(16 * (h.dec.beats[victim] - beats) / lpv) + " vectors at most");
+    expect_no_reads(h, *log, victim, 2000, "after the length fault");
+    h.reset_ctx(victim, true);
+    clear_stats(h, victim);
+    h.enable(victim);
+  }
+  busy = false;
+  for (int c : ctxs) h.send(c, h.env.uniform(10, 40), random_channel(h));
+  h.finish_clean(ctxs);
+}
+
+// ---------------------------------------------------------------------------
+// Producer index past the ring, and a second fault on a FAULTED context
+
+void test_rel_ring_err(Harness &h) {
+  h.start();
+  auto log = watch_reads(h);
+  const int victim = 1;
+  std::vector<int> ctxs, others;
+  for (int c = 0; c < std::min(h.num_ctx, 4); c++) {
+    CtxSetup s = setup_of(random_mode(h));
+    if (c == victim) s.ring_log2 = 2;
+    h.setup(c, s);
+    ctxs.push_back(c);
+    if (c != victim) others.push_back(c);
+  }
+  bool busy = true;
+  keep_busy(h, others, busy);
+  const uint32_t base = reg::ctx(victim, 0);
+
+  // RING_PROD 5 ahead of RING_CONS 0 on a ring of 4. Reads are quiesced
+  // meanwhile, so that no slot is read before the fault.
+  h.send(victim, 20, random_channel(h));
+  h.env.wait_until([&] { return h.sb.pending(victim) == 0; }, 100000, "the victim's block");
+  const uint16_t cons = uint16_t(read_ctx(h, victim, reg::kRingCons));
+  h.est.hold[victim] = true;
+  h.regs.write(reg::kCtrl, 1);
+  h.env.wait_until([&] { return (h.regs.read(reg::kStatus) & 1) != 0; }, 20000, "STATUS.QUIESCED");
+  h.regs.write(base + reg::kRingProd, uint16_t(cons + 5));
+  expect_fault(h, victim, reg::kFaultRing);
+  h.regs.write(reg::kCtrl, 0);
+  expect_no_reads(h, *log, victim, 3000, "after the ring fault");
+  if (read_ctx(h, victim, reg::kRingCons) != cons) h.env.fail(ctx_name(victim) + ": RING_CONS moved after the ring fault");
+
+  // ENABLE and DRAIN do not apply to a FAULTED context
+  h.regs.write(base + reg::kCtxCmd, reg::kCmdEnable);
+  h.regs.write(base + reg::kCtxCmd, reg::kCmdDrain);
+  h.env.run(200);
+  h.expect_reg(base + reg::kCtxState, reg::kFaulted | (read_ctx(h, victim, reg::kCtxState) & 0xF00),
+               "CTX_STATE after ENABLE and DRAIN on a FAULTED context");
+  h.reset_ctx(victim, true);
+  clear_stats(h, victim);
+  h.enable(victim);
+
+  // A descriptor read held in memory with SLVERR, then the ring fault, the
+  // event cleared, and then the error beat: the causes accumulate, no new event
+  h.memory.hold[victim] = true;
+  const uint64_t slot = h.est.ring_base(victim) + 16 * uint64_t(h.est.prod(victim) % h.est.ring_entries(victim));
+  h.memory.inject_error(slot, 16, 2);
+  h.sb.allow_drop(victim);
+  h.send(victim, 20, random_channel(h));
+  h.sb.allow_drop(victim);
+  h.env.wait_until([&] { return h.memory.outstanding(victim) > 0; }, 20000, "the victim's descriptor read");
+  h.est.hold[victim] = true;
+  h.regs.write(base + reg::kRingProd, uint16_t(h.est.prod(victim) + 6));
+  expect_fault(h, victim, reg::kFaultRing);
+  h.regs.write(base + reg::kEvent, reg::kEvtFault);
+  h.expect_reg(base + reg::kEvent, 0, "EVENT after FAULT was cleared");
+  h.memory.hold[victim] = false;
+  h.env.wait_until([&] { return h.memory.outstanding(victim) == 0; }, 20000, "the held read to finish");
+  h.env.run(100);
+  h.expect_reg(base + reg::kFault, reg::kFaultRing | reg::kFaultAxi, "FAULT after an AXI error on a FAULTED context");
+  h.expect_reg(base + reg::kEvent, 0, "EVENT after a second fault on a FAULTED context");
+  if ((h.regs.read(reg::kIrqStatus) >> victim) & 1) h.env.fail("IRQ_STATUS set by a second fault on a FAULTED context");
+  h.memory.clear_errors();
+  h.reset_ctx(victim, true);
+  clear_stats(h, victim);
+  h.enable(victim);
+
+  busy = false;
+  for (int c : ctxs) h.send(c, h.env.uniform(10, 40), random_channel(h));
+  h.finish_clean(ctxs);
+}
+
+// ---------------------------------------------------------------------------
+// Sample space: reserve, shared ceiling, an exhausted pool and counted drops
+
+void test_rel_smp_space(Harness &h) {
+  h.start();
+  const int shared = h.num_ctx * 128 / 16 - 4 * h.num_ctx;
+  const int a = 0, b = 1;
+  h.expect_reg(reg::kPools, uint32_t(shared) | uint32_t(64 - 3 * h.num_ctx) << 16, "POOLS after reset");
+
+  // Nothing is read out while the descriptors are held back
+  for (int c : {a, b}) {
+    CtxSetup s = setup_of(make_mode(4, 2, 0, 4));
+    s.smp_ceil = shared;
+    h.est.hold[c] = true;
+    h.setup(c, s);
+  }
+  h.chan.hold[b] = true;
+  const int cap_a = 16 * (4 + shared);
+  for (int k = 0; k < cap_a / 64; k++) h.send(a, 64, random_channel(h));
+  h.send(a, 24, random_channel(h));
+  auto settle = [&](int ctx, long count, const std::string &what) {
+    h.env.wait_until([&] { return h.chan.sent[ctx] >= count; }, 50000, what);
+    for (int k = 0; k < 3; k++) {
+      h.env.progress();
+      h.env.run(1000);
+    }
+  };
+  settle(a, cap_a, "context A to use its credits");
+  h.info("smp_space: context A was granted " + std::to_string(h.chan.credit_total[a]) + " credits with a ceiling of " +
+         std::to_string(shared) + " shared pages, every shared page");
+  if (h.chan.sent[a] != cap_a || h.chan.credit_total[a] != cap_a)
+    h.env.fail(ctx_name(a) + ": granted " + std::to_string(h.chan.credit_total[a]) + " credits, expected the reserve and " +
+               std::to_string(shared) + " shared pages, " + std::to_string(cap_a));
+  // POOLS[7:0] gives the size of the shared pool, which does not change here
+  h.expect_reg(reg::kPools, uint32_t(shared) | uint32_t(64 - 3 * h.num_ctx) << 16, "POOLS with every shared sample page held");
+
+  // B gets its reserve and no shared page
+  h.chan.hold[b] = false;
+  h.send(b, 32, random_channel(h));
+  h.send(b, 32, random_channel(h));
+  h.send(b, 24, random_channel(h));
+  settle(b, 64, "context B to use its reserve");
+  if (h.chan.sent[b] != 64 || h.chan.credit_total[b] != 64)
+    h.env.fail(ctx_name(b) + ": granted " + std::to_string(h.chan.credit_total[b]) +
+               " credits with the shared pool empty, expected its reserve of 64");
+
+  // Vectors without credit, each a block of its own, are dropped and counted
+  const long beats = h.chan.beats_sent;
+  SampleVector probe;
+  probe.first = probe.last = true;
+  for (int c : {a, a, b}) {
+    probe.ctx = c;
+    h.chan.force(probe);
+  }
+  h.env.wait_until([&] { return h.chan.beats_sent == beats + 6; }, 1000, "the vectors without credit");
+  h.env.run(50);
+  h.expect_reg(reg::ctx(a, reg::kStatDrop), 2, "STAT_DROP of A after two vectors without credit");
+  h.expect_reg(reg::ctx(b, reg::kStatDrop), 1, "STAT_DROP of B after one vector without credit");
+  h.expect_reg(reg::ctx(a, reg::kStatProto), 0, "STAT_PROTO of A");
+  h.expect_reg(reg::ctx(a, reg::kStatVec), 0, "STAT_VEC of A with its descriptors held");
+
+  // Every stored vector is detected once the descriptors are posted
+  for (int c : {a, b}) h.est.hold[c] = false;
+  h.wait_done(400000);
+  h.env.run(500);
+  for (int c : {a, b}) {
+    h.expect_reg(reg::ctx(c, reg::kStatDrop), c == a ? 2 : 1, ctx_name(c) + " STAT_DROP at the end");
+    clear_stats(h, c);
+  }
+  for (int c : {a, b}) h.send(c, 30, random_channel(h));
+  h.finish_clean({a, b});
+}
+
+// ---------------------------------------------------------------------------
+// Register rules: ranges, fields written while disabled, events, interrupt
+// enables, statistics clear and commands that do not apply
+
+void test_rel_regs(Harness &h) {
+  h.start();
+  const int c0 = 0, c1 = 1;
+  const uint32_t b0 = reg::ctx(c0, 0), b1 = reg::ctx(c1, 0);
+
+  // Ranges
+  struct Range {
+    uint32_t offset;
+    const char *name;
+    uint32_t good, bad_lo, bad_hi;
+  };
+  const Range ranges[] = {{reg::kWeight, "WEIGHT", 16, 0, 17},
+                          {reg::kRingSize, "RING_SIZE", 12, 0, 13},
+                          {reg::kAxiLimit, "AXI_LIMIT", 8, 0, 9}};
+  for (const Range &r : ranges) {
+    h.regs.write(b1 + r.offset, r.good);
+    h.expect_reg(b1 + r.offset, r.good, std::string(r.name) + " after a write of its largest value");
+    h.regs.write(b1 + r.offset, r.bad_lo);
+    h.expect_reg(b1 + r.offset, r.good, std::string(r.name) + " after a write of " + std::to_string(r.bad_lo));
+    h.regs.write(b1 + r.offset, r.bad_hi);
+    h.expect_reg(b1 + r.offset, r.good, std::string(r.name) + " after a write of " + std::to_string(r.bad_hi));
+    h.regs.write(b1 + r.offset, 1);
+    h.expect_reg(b1 + r.offset, 1, std::string(r.name) + " after a write of 1");
+  }
+  h.regs.write(b1 + reg::kRingSize, 4);
+  h.regs.write(b1 + reg::kAxiLimit, 2);
+
+  // Plain fields
+  struct Field {
+    uint32_t addr;
+    const char *name;
+    uint32_t value;
+  };
+  const Field fields[] = {{b1 + reg::kRate, "RATE", 0x00A50037},       {b1 + reg::kCfgClamp, "CFG_CLAMP", 0x55},
+                          {b1 + reg::kEventEn, "EVENT_EN", 0x3F},      {b1 + reg::kSmpCeil, "SMP_CEIL", 3},
+                          {b1 + reg::kRingBaseHi, "RING_BASE_HI", 0xA7}, {b1 + reg::kRingBaseLo, "RING_BASE_LO", 0xBEEF1230},
+                          {reg::kCtrl, "CTRL", 1}};
+  for (const Field &f : fields) {
+    h.regs.write(f.addr, f.value);
+    h.expect_reg(f.addr, f.value, std::string(f.name) + " after a write");
+  }
+  h.expect_reg(reg::kStatus, 1, "STATUS.QUIESCED with QUIESCE set and no read outstanding");
+  h.regs.write(reg::kCtrl, 0);
+  h.expect_reg(reg::kStatus, 0, "STATUS.QUIESCED with QUIESCE clear");
+  h.regs.write(b1 + reg::kRate, 0);
+  h.regs.write(b1 + reg::kCfgClamp, 127);
+
+  // Interrupt enables: an event with its enable clear raises nothing
+  h.regs.write(b1 + reg::kEventEn, 0);
+  h.regs.write(b1 + reg::kCfg, 0x10000203);  // NR 3
+  h.regs.write(b1 + reg::kCfgCommit, 1);
+  h.expect_reg(b1 + reg::kEvent, reg::kEvtCfgErr, "EVENT after a bad commit with EVENT_EN 0");
+  h.expect_reg(reg::kIrqStatus, 0, "IRQ_STATUS with the event disabled");
+  if (h.env.ports().irq) h.env.fail("o_irq high with every event disabled");
+  h.regs.write(b1 + reg::kEventEn, reg::kEvtCfgErr);
+  h.expect_reg(reg::kIrqStatus, 1u << c1, "IRQ_STATUS once the event is enabled");
+  if (!h.env.ports().irq) h.env.fail("o_irq low with an enabled event set");
+  h.regs.write(b1 + reg::kEventEn, 0x3F ^ reg::kEvtCfgErr);
+  h.expect_reg(reg::kIrqStatus, 0, "IRQ_STATUS with only the other events enabled");
+  h.env.run(2);
+  if (h.env.ports().irq) h.env.fail("o_irq high after the event's enable was cleared");
+  h.expect_reg(b1 + reg::kEvent, reg::kEvtCfgErr, "EVENT after its enable was cleared");
+
+  // RSV_ERR, enabled on context 0 and pending on context 1 beside CFG_ERR
+  const uint32_t rsv0 = h.regs.read(b0 + reg::kEgrRsv);
+  h.regs.write(b0 + reg::kEventEn, reg::kEvtRsvErr);
+  h.regs.write(b0 + reg::kEgrRsv, 65);
+  h.expect_reg(b0 + reg::kEvent, reg::kEvtRsvErr, "EVENT after an EGR_RSV write past the pool");
+  h.expect_reg(b0 + reg::kEgrRsv, rsv0, "EGR_RSV after a refused write");
+  h.regs.write(b1 + reg::kEgrRsv, 65);
+  h.expect_reg(b1 + reg::kEvent, reg::kEvtCfgErr | reg::kEvtRsvErr, "EVENT with two events set");
+  h.regs.write(b1 + reg::kEventEn, 0x3F);
+  h.expect_reg(reg::kIrqStatus, 1u << c0 | 1u << c1, "IRQ_STATUS with events on two contexts");
+  h.regs.write(b1 + reg::kEvent, reg::kEvtRsvErr);
+  h.expect_reg(b1 + reg::kEvent, reg::kEvtCfgErr, "EVENT after clearing RSV_ERR alone");
+  h.regs.write(b1 + reg::kEvent, reg::kEvtCfgErr);
+  h.expect_reg(reg::kIrqStatus, 1u << c0, "IRQ_STATUS with context 0's event left");
+  h.regs.write(b0 + reg::kEvent, 0x3F);
+  h.expect_reg(reg::kIrqStatus, 0, "IRQ_STATUS with every event cleared");
+  h.env.run(2);
+  if (h.env.ports().irq) h.env.fail("o_irq high with no event set");
+
+  // Reset and drain of a DISABLED context: RESET applies, DRAIN does not
+  uint32_t epoch = (read_ctx(h, c1, reg::kCtxState) >> 8) & 0xF;
+  for (int k = 0; k < 17; k++) {
+    h.reset_ctx(c1, false);
+    const uint32_t now = (read_ctx(h, c1, reg::kCtxState) >> 8) & 0xF;
+    if (now != ((epoch + 1) & 0xF))
+      h.env.fail(ctx_name(c1) + ": epoch " + std::to_string(now) + " after a reset from epoch " + std::to_string(epoch));
+    epoch = now;
+  }
+  h.regs.write(b1 + reg::kCtxCmd, reg::kCmdDrain);
+  h.env.run(300);
+  h.expect_reg(b1 + reg::kCtxState, epoch << 8, "CTX_STATE after DRAIN on a DISABLED context");
+  h.expect_reg(b1 + reg::kEvent, 0, "EVENT after DRAIN on a DISABLED context");
+
+  // Fields written only while disabled, and ENABLE on a RUNNING context
+  h.setup(c1, setup_of(make_mode(4, 2, 0, 4)));
+  h.env.run(300);
+  const long granted = h.chan.credit_total[c1];
+  const uint32_t ceil = h.regs.read(b1 + reg::kSmpCeil);
+  const uint32_t hi = h.regs.read(b1 + reg::kRingBaseHi);
+  h.regs.write(b1 + reg::kSmpCeil, ceil + 1);
+  h.expect_reg(b1 + reg::kSmpCeil, ceil, "SMP_CEIL written while running");
+  h.regs.write(b1 + reg::kRingBaseHi, hi ^ 1);
+  h.expect_reg(b1 + reg::kRingBaseHi, hi, "RING_BASE_HI written while running");
+  h.regs.write(b1 + reg::kCtxCmd, reg::kCmdEnable);
+  h.env.run(500);
+  h.expect_reg(b1 + reg::kCtxState, reg::kRunning | epoch << 8, "CTX_STATE after ENABLE on a RUNNING context");
+  if (h.chan.credit_total[c1] != granted || granted != 64)
+    h.env.fail(ctx_name(c1) + ": " + std::to_string(h.chan.credit_total[c1]) +
+               " credits granted after a second ENABLE, expected the reserve of 64 once");
+
+  // Statistics clear of one context leaves the other's counters
+  h.setup(c0, setup_of(random_mode(h)));
+  for (int c : {c0, c1}) h.send(c, h.env.uniform(10, 30), random_channel(h));
+  h.wait_done(100000);
+  h.env.run(200);
+  h.regs.write(b0 + reg::kStatClr, 1);
+  h.check_stats(c0, 0, 0, 0, 0, 0);
+  h.check_stats(c1, h.sent_counts[c1].vectors, h.sent_counts[c1].blocks, h.sent_counts[c1].blocks, 0, 0);
+  h.regs.write(b0 + reg::kStatClr, 0);
+  h.sent_counts[c0] = Harness::Counts{};
+  h.send(c0, 20, random_channel(h));
+  h.wait_done(100000);
+  h.env.run(200);
+  h.regs.write(b0 + reg::kStatClr, 0);
+  h.check_stats(c0, 20, 1, 1, 0, 0);
+  h.finish_clean({c0, c1});
+}
+
+// ---------------------------------------------------------------------------
+// CTRL.QUIESCE stops new reads at once and STATUS.QUIESCED waits for the last
+
+void test_rel_quiesce(Harness &h) {
+  h.start();
+  h.memory.latency_min = 30;
+  h.memory.latency_max = 90;
+  std::vector<int> ctxs;
+  for (int c = 0; c < std::min(h.num_ctx, 3); c++) {
+    CtxSetup s = setup_of(random_mode(h));
+    s.axi_limit = 4;
+    h.setup(c, s);
+    ctxs.push_back(c);
+  }
+  long quiet_from = -1;
+  long late_reads = 0;
+  h.env.every_cycle([&] {
+    const Ports &p = h.env.ports();
+    if (quiet_from >= 0 && h.env.cycle() > quiet_from + 1 && p.m_arvalid && p.m_arready) late_reads++;
+  });
+  for (int round = 0; round < 3; round++) {
+    for (int k = 0; k < 4; k++)
+      for (int c : ctxs) h.send(c, h.env.uniform(4, 30), random_channel(h));
+    h.env.wait_until([&] { return h.memory.outstanding() >= 2; }, 20000, "two reads outstanding");
+    for (int c = 0; c < h.num_ctx; c++) h.memory.hold[c] = true;
+    bool done = false;
+    h.regs.post_write(reg::kCtrl, 1, 0xF, [&] {
+      done = true;
+      quiet_from = h.env.cycle();
+    });
+    h.env.wait_until([&] { return done; }, 2000, "the CTRL write");
+    const int held = h.memory.outstanding();
+    if (held == 0) h.env.fail("no read held when QUIESCE took effect");
+    h.env.run(500);
+    h.expect_reg(reg::kStatus, 0, "STATUS with QUIESCE set and " + std::to_string(held) + " reads held");
+    for (int c = 0; c < h.num_ctx; c++) h.memory.hold[c] = false;
+    h.env.wait_until([&] { return h.memory.outstanding() == 0; }, 20000, "the held reads");
+    const long last_beat = h.env.cycle();
+    while (!(h.regs.read(reg::kStatus) & 1))
+      if (h.env.cycle() - last_beat > 100) h.env.fail("STATUS.QUIESCED not set 100 cycles after the last read beat");
+    h.env.run(2000);
+    if (late_reads) h.env.fail(std::to_string(late_reads) + " reads issued after CTRL.QUIESCE took effect");
+    h.info("quiesce: round " + std::to_string(round) + ", " + std::to_string(held) + " reads held at QUIESCE");
+    quiet_from = -1;
+    h.regs.write(reg::kCtrl, 0);
+    h.expect_reg(reg::kStatus, 0, "STATUS after QUIESCE was cleared");
+    h.wait_done(200000);
+  }
+  h.finish_clean(ctxs);
+}
+
+// ---------------------------------------------------------------------------
+// AXI_LIMIT lowered below the reads in flight, and all eight trackers in use
+
+void test_rel_axi_limit(Harness &h) {
+  h.start();
+  h.memory.latency_min = 150;
+  h.memory.latency_max = 300;
+  std::vector<int> ctxs;
+  for (int c = 0; c < h.num_ctx; c++) {
+    CtxSetup s = setup_of(make_mode(4, 2, 0, 4));
+    s.axi_limit = 8;
+    s.ring_log2 = 5;
+    h.setup(c, s);
+    ctxs.push_back(c);
+  }
+  for (int k = 0; k < 6; k++)
+    for (int c : ctxs) h.send(c, h.env.uniform(1, 8), random_channel(h));
+  h.wait_done(400000);
+  const int most = h.memory.max_outstanding;
+  std::string per;
+  for (int c : ctxs) per += " " + std::to_string(h.memory.max_ctx_outstanding[c]);
+  h.info("axi_limit: at most " + std::to_string(most) + " reads outstanding, per context" + per);
+  // Sixteen contexts with reads waiting are more than eight trackers can hold
+  if (h.num_ctx >= 8 && most != Memory::kTrackers)
+    h.env.fail("at most " + std::to_string(most) + " reads outstanding with every context waiting on memory");
+
+  // Context 0 alone, its reads held; the limit drops to 1 with several in flight
+  h.memory.latency_min = 20;
+  h.memory.latency_max = 40;
+  for (int round = 0; round < 2; round++) {
+    const int c = 0;
+    h.memory.hold[c] = true;
+    for (int k = 0; k < 6; k++) h.send(c, h.env.uniform(1, 8), random_channel(h));
+    h.env.wait_until([&] { return h.memory.outstanding(c) >= 2; }, 20000, "two reads of context 0 in flight");
+    h.env.run(300);
+    const int held = h.memory.outstanding(c);
+    const int lower = round == 0 ? 1 : held - 1;
+    h.regs.write(reg::ctx(c, reg::kAxiLimit), uint32_t(lower));
+    h.memory.limit[c] = lower;
+    h.expect_reg(reg::ctx(c, reg::kAxiLimit), uint32_t(lower), "AXI_LIMIT");
+    if (h.memory.outstanding(c) != held) h.env.fail("ctx=0: a read issued after AXI_LIMIT was lowered below its reads");
+    h.info("axi_limit: AXI_LIMIT lowered to " + std::to_string(lower) + " with " + std::to_string(held) + " reads in flight");
+    h.memory.hold[c] = false;
+    h.wait_done(200000);
+    h.regs.write(reg::ctx(c, reg::kAxiLimit), 8);
+    h.memory.limit[c] = 8;
+  }
+  h.finish_clean(ctxs);
+}
+
+// ---------------------------------------------------------------------------
+// Drain: no descriptor is read while DRAINING, and the drain waits for LLR credits
+
+void test_rel_drain(Harness &h) {
+  h.dec.window[0] = 8;
+  h.start();
+  auto log = watch_reads(h);
+  const int victim = 0;
+  std::vector<int> ctxs = {0, 1};
+  // One LLR beat per vector, so an open block always needs more than the 8 credits granted
+  h.setup(victim, setup_of(make_mode(h.build.nr_max, 4, 1, 4)));
+  h.setup(1, setup_of(random_mode(h)));
+  for (int round = 0; round < 2; round++) {
+    for (int k = 0; k < 5; k++)
+      for (int c : ctxs) h.send(c, h.env.uniform(30, 60), random_channel(h));
+    h.env.wait_until([&] { return h.sb.open(victim); }, 100000, "the victim to be inside a block");
+    h.dec.withhold[victim] = round == 0;
+    h.dec.aborts_expected[victim]++;
+    const long aborts = h.dec.aborts[victim];
+    long from = -1;
+    long ring_reads = 0;
+    h.regs.post_write(reg::ctx(victim, reg::kCtxCmd), reg::kCmdDrain, 0xF, [&] {
+      from = h.env.cycle() + 1;
+      ring_reads = log->ring_reads[victim];
+    });
+    h.env.wait_until([&] { return from >= 0; }, 2000, "the DRAIN write");
+    h.env.run(1);
+    ring_reads = log->ring_reads[victim];
+    if (round == 0) {
+      h.env.run(6000);
+      h.expect_reg(reg::ctx(victim, reg::kCtxState), reg::kDraining | (read_ctx(h, victim, reg::kCtxState) & 0xF00),
+                   "CTX_STATE of a draining context whose sink withholds credits");
+      if (h.dec.aborts[victim] != aborts) h.env.fail(ctx_name(victim) + ": drain completed with its LLR credits withheld");
+      h.dec.withhold[victim] = false;
+    }
+    h.wait_state(victim, reg::kDisabled, 200000);
+    h.env.wait_until([&] { return h.dec.aborts[victim] > aborts; }, 20000, "the drain's LLR abort");
+    if (log->ring_reads[victim] != ring_reads)
+      h.env.fail(ctx_name(victim) + ": " + std::to_string(log->ring_reads[victim] - ring_reads) +
+                 " descriptor reads while DRAINING");
+    const uint32_t evt = read_ctx(h, victim, reg::kEvent);
+    if (!(evt & reg::kEvtDrainDone)) h.env.fail(ctx_name(victim) + ": EVENT.DRAIN_DONE not set, EVENT " + hex(evt));
+    h.regs.write(reg::ctx(victim, reg::kEvent), evt);
+    const long delivered = h.sb.blocks_done[victim];
+    h.expect_reg(reg::ctx(victim, reg::kStatBlk), uint32_t(delivered), "STAT_BLK after the drain");
+    h.expect_reg(reg::ctx(victim, reg::kStatQr), uint32_t(delivered), "STAT_QR after the drain");
+    h.info("drain: round " + std::to_string(round) + ", " + std::to_string(delivered) + " blocks delivered");
+    h.chan.discard(victim);
+    h.est.restart(victim);
+    h.sb.allow_drop(victim);
+    h.sb.flush(victim, "drain");
+    h.sb.blocks_done[victim] = 0;
+    clear_stats(h, victim);
+    h.enable(victim);
+  }
+  h.send(victim, 20, random_channel(h));
+  h.finish_clean(ctxs);
+}
+
+// ---------------------------------------------------------------------------
+// Ceiling share: a context alone with RATE[23:16] = 64 gets at most 25% of the slots plus 48
+
+void test_rel_ceiling(Harness &h) {
+  h.start();
+  h.dec.window[0] = 4096;
+  const Mode m = make_mode(4, 2, 0, 4);
+  CtxSetup s = setup_of(m);
+  s.ring_log2 = 6;
+  s.axi_limit = 4;
+  h.setup(0, s);
+  const int ceiling = 64;
+  h.regs.write(reg::ctx(0, reg::kRate), uint32_t(ceiling) << 16);
+  auto times = VectorTimes::attach(h);
+  times->track(0, m.llrs_per_vector());
+  for (int k = 0; k < 30; k++) h.send(0, 100, random_channel(h));
+  h.wait_done(400000);
+  const std::vector<long> &t = times->cycles[0];
+  // Every interval between two vector completions after the first block
+  double worst = -1e9;
+  long worst_n = 0, worst_slots = 0;
+  for (size_t i = 100; i < t.size(); i++)
+    for (size_t j = i; j < t.size(); j++) {
+      const long n = long(j - i) + 1;
+      const long slots = (t[j] - t[i]) / 4 + 1;
+      const double excess = double(n) - double(slots) * ceiling / 256.0;
+      if (excess > worst) {
+        worst = excess;
+        worst_n = n;
+        worst_slots = slots;
+      }
+    }
+  const double share = double(t.size() - 100) / (double(t.back() - t[100]) / 4.0);
+  std::printf("ceiling: RATE ceiling %d/256 alone: %.2f%% of the slots over %zu vectors; worst interval %ld vectors "
+              "in %ld slots, %.1f above the ceiling share (limit 48 plus 16 for the window edges)\n",
+              ceiling, 100.0 * share, t.size() - 100, worst_n, worst_slots, worst);
+  h.finish_clean({0});
+  if (worst > 48 + 16) h.env.fail("a context above its ceiling share was served");
+}
+
+const TestRegistration r_desc_err("rel_desc_err", test_rel_desc_err);
+const TestRegistration r_len_err("rel_len_err", test_rel_len_err);
+const TestRegistration r_ring_err("rel_ring_err", test_rel_ring_err);
+const TestRegistration r_smp_space("rel_smp_space", test_rel_smp_space);
+const TestRegistration r_regs("rel_regs", test_rel_regs);
+const TestRegistration r_quiesce("rel_quiesce", test_rel_quiesce);
+const TestRegistration r_axi_limit("rel_axi_limit", test_rel_axi_limit);
+const TestRegistration r_drain("rel_drain", test_rel_drain);
+const TestRegistration r_ceiling("rel_ceiling", test_rel_ceiling);
+
+}  // namespace
+}  // namespace tb
