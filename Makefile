@@ -34,6 +34,10 @@ UNIT_TESTS := common common-macro chst rot soft pool axi csr sched ctx
 KNOWN_FAIL :=
 # Under load the bound from the last sample beat includes the wait for another context's group
 KNOWN_FAIL += top-iso_latency_loaded
+# A RESET performed in the cycle a fault is raised loses to the fault (EVENT.FAULT is set)
+KNOWN_FAIL += top-rel_reset_fault top-reduced-rel_reset_fault
+# A STAT_CLR performed two or three cycles before a counter shows its increment loses the increment
+KNOWN_FAIL += top-rel_statclr_race top-reduced-rel_statclr_race
 
 # C++ testbenches: a fragment dv/harness/*.mk or dv/unit/*/*.mk adds names to
 # HARNESS_TESTS and a test-<name> rule for each. The other harness fragments

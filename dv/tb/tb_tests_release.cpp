@@ -767,6 +767,500 @@ void test_rel_ceiling(Harness &h) {
   if (worst > 48 + 16) h.env.fail("a context above its ceiling share was served");
 }
 
+// ---------------------------------------------------------------------------
+// A register access that meets a fault raised by hardware in one cycle.
+//
+// The victim's first descriptor read is held in memory and answers SLVERR when
+// let go. With EVENT_EN set to FAULT alone, o_irq first rises in the cycle S in
+// which EVENT.FAULT first shows set, so CTX_STATE first shows FAULTED in S-1
+// and the fault is raised in S-2. Round 0 measures S from the error beat, and
+// later rounds place a write so that it is performed at a chosen cycle P
+// (accepted in P-1) relative to S:
+//
+// * W1C of EVENT.FAULT: performed in S-1, together with the set, the bit stays
+//   set. Performed at S or later it clears the bit from P+1.
+// * CTX_CMD RESET: performed in S-2, together with the fault, the reset wins, so
+//   CTX_STATE never shows FAULTED and EVENT.FAULT is never set. Performed in S-1
+//   it finds FAULTED and the event is set at S. Either way FAULT is 0 once the
+//   reset completes.
+
+void fault_race(Harness &h, bool reset_race) {
+  h.start();
+  h.regs.jitter = false;
+  const int victim = 1;
+  const uint32_t base = reg::ctx(victim, 0);
+  CtxSetup s = setup_of(make_mode(4, 2, 0, 4));
+  s.event_en = reg::kEvtFault;
+  s.ring_log2 = 2;
+  h.setup(victim, s);
+  h.memory.latency_min = h.memory.latency_max = 2;
+  // Every first descriptor after an enable sits in slot 0
+  h.memory.inject_error(h.est.ring_base(victim), 16, 2);
+
+  // Cycles relative to the release of the held read: the error beat is
+  // accepted at beat_at (measured in round 0) and the write performed at write_at
+  bool armed = false;
+  long release = -1, err = -1, rise = -1, beat_at = -1, write_at = -1, read_at = -1;
+  bool accepted = false;
+  uint32_t read_value = 0;
+  std::vector<int> irq;  // o_irq from the error beat on
+  uint32_t wdata = 0, waddr = 0;
+  h.env.every_cycle([&] {
+    if (!armed) return;
+    const Ports &p = h.env.ports();
+    const long rel = h.env.cycle() - release;
+    if (rel == -1) h.memory.hold[victim] = false;
+    if (write_at >= 0 && rel == write_at - 2) h.regs.post_write(waddr, wdata);
+    if (write_at >= 0 && rel == write_at - 1) accepted = p.s_awvalid && p.s_awready && p.s_wvalid && p.s_wready;
+    if (read_at >= 0 && rel == read_at - 1) h.regs.post_read(base + reg::kCtxState, [&](uint32_t v) { read_value = v; });
+    if (read_at >= 0 && rel == read_at) accepted = p.s_arvalid && p.s_arready;
+    if (err < 0 && p.m_rvalid && p.m_rready && p.m_rresp >= 2) err = rel;
+    if (err < 0) return;
+    irq.push_back(p.irq);
+    if (rise < 0 && p.irq) rise = rel;
+  });
+
+  // One error beat; returns 40 cycles after it
+  auto run_round = [&](long write, long read = -1) {
+    h.memory.hold[victim] = true;
+    h.sb.allow_drop(victim);
+    h.send(victim, 8, random_channel(h));
+    h.sb.allow_drop(victim);
+    h.env.wait_until([&] { return h.memory.outstanding(victim) > 0; }, 20000, "the victim's descriptor read");
+    h.regs.wait_idle();
+    h.env.run(20);
+    err = rise = -1;
+    accepted = false;
+    irq.clear();
+    write_at = write;
+    read_at = read;
+    release = h.env.cycle() + 20;
+    armed = true;
+    h.env.wait_until([&] { return err >= 0; }, 1000, "the error beat");
+    h.env.run(40);
+    armed = false;
+    if (beat_at >= 0 && err != beat_at)
+      h.env.fail("the error beat came " + std::to_string(err) + " cycles after the release, " + std::to_string(beat_at) +
+                 " in round 0");
+  };
+
+  // Round 0 measures the cycles from the error beat to the rise of o_irq
+  run_round(-1);
+  if (rise < 0) h.env.fail(ctx_name(victim) + ": o_irq did not rise within 40 cycles of the error beat");
+  beat_at = err;
+  const long lead = rise - err;
+  h.info(std::string(reset_race ? "reset_fault" : "w1c_race") + ": o_irq rose " + std::to_string(lead) +
+         " cycles after the SLVERR beat");
+  h.expect_reg(base + reg::kFault, reg::kFaultAxi, "FAULT after the error beat");
+  h.reset_ctx(victim, true);
+  clear_stats(h, victim);
+  h.enable(victim);
+
+  // CTX_STATE first shows FAULTED at S-1: a read accepted in S-3 shows S-2, one in S-2 shows S-1
+  for (int d : {-3, -2}) {
+    run_round(-1, beat_at + lead + d);
+    if (!accepted) h.env.fail("the CTX_STATE read planned for S" + std::to_string(d) + " was not accepted in its cycle");
+    const uint32_t state = read_value & 7;
+    const uint32_t want = d == -3 ? reg::kRunning : reg::kFaulted;
+    h.info(std::string(reset_race ? "reset_fault" : "w1c_race") + ": CTX_STATE read accepted at S" + std::to_string(d) +
+           " shows " + std::to_string(state));
+    if (state != want)
+      h.env.fail(ctx_name(victim) + ": CTX_STATE read accepted at S" + std::to_string(d) + " shows " + std::to_string(state) +
+                 ", expected " + std::to_string(want) + ", since EVENT.FAULT is set one cycle after CTX_STATE first shows FAULTED");
+    h.reset_ctx(victim, true);
+    clear_stats(h, victim);
+    h.enable(victim);
+  }
+
+  const std::vector<int> offsets = reset_race ? std::vector<int>{-4, -3, -2, -1, 0} : std::vector<int>{-3, -2, -1, 0, 1, 2};
+  std::vector<std::string> wrong;
+  for (int d : offsets) {
+    // d is P - S
+    waddr = reset_race ? base + reg::kCtxCmd : base + reg::kEvent;
+    wdata = reset_race ? reg::kCmdReset : reg::kEvtFault;
+    if (reset_race) {
+      h.chan.discard(victim);
+      h.dec.aborts_expected[victim]++;
+    }
+    const long clears = h.chan.clears(victim);
+    const long aborts = h.dec.aborts[victim];
+    run_round(beat_at + lead + d);
+    if (!accepted) h.env.fail("the write planned for " + std::to_string(d) + " cycles from S was not accepted in its cycle");
+    const long seen_rise = rise < 0 ? -1 : rise - err;
+    std::string irq_text;
+    for (size_t i = 0; i < irq.size() && i < size_t(lead + 6); i++) irq_text += irq[i] ? '1' : '0';
+    std::string outcome;
+    if (!reset_race) {
+      const uint32_t evt = h.regs.read(base + reg::kEvent) & reg::kEvtFault;
+      // The bit stays set when the clear is performed before S
+      const bool want_set = d <= -1;
+      long high = 0;
+      for (int x : irq) high += x;
+      const long want_high = want_set ? long(irq.size()) - lead : d + 1;
+      outcome = "EVENT.FAULT " + std::to_string(evt != 0) + ", o_irq rose at " + std::to_string(seen_rise) + " and was high " +
+                std::to_string(high) + " cycles";
+      if ((evt != 0) != want_set || seen_rise != lead || high != want_high)
+        wrong.push_back("W1C performed at S" + std::string(d < 0 ? "" : "+") + std::to_string(d) + ": " + outcome +
+                        ", expected EVENT.FAULT " + std::to_string(want_set) + ", a rise at " + std::to_string(lead) +
+                        " and " + std::to_string(want_high) + " cycles high");
+      h.expect_reg(base + reg::kFault, reg::kFaultAxi, "FAULT after the error beat");
+      h.reset_ctx(victim, true);
+    } else {
+      // The reset wins when it is performed in S-2 or earlier
+      const bool want_event = d >= -1;
+      h.wait_state(victim, reg::kDisabled, 20000);
+      h.env.wait_until([&] { return h.dec.aborts[victim] > aborts && h.chan.clears(victim) > clears; }, 20000,
+                       "the LLR abort and sample-credit clear of the reset");
+      h.chan.discard(victim);
+      h.sb.flush(victim, "context reset");
+      h.est.restart(victim);
+      h.memory.error_cycle[victim] = -1;
+      const uint32_t evt = h.regs.read(base + reg::kEvent);
+      const uint32_t fault = h.regs.read(base + reg::kFault);
+      outcome = "EVENT " + hex(evt) + ", FAULT " + hex(fault) + ", o_irq rose at " + std::to_string(seen_rise);
+      if (!(evt & reg::kEvtResetDone)) h.env.fail(ctx_name(victim) + ": RESET_DONE not set after a reset near a fault, " + outcome);
+      if (fault != 0) h.env.fail(ctx_name(victim) + ": FAULT not cleared by a reset near a fault, " + outcome);
+      if (((evt & reg::kEvtFault) != 0) != want_event || (want_event ? seen_rise != lead : seen_rise >= 0))
+        wrong.push_back("RESET performed at S" + std::to_string(d) + ": " + outcome + ", expected EVENT.FAULT " +
+                        std::to_string(want_event) + (want_event ? " and a rise at " + std::to_string(lead) : " and no rise"));
+      h.regs.write(base + reg::kEvent, evt);
+      h.expect_reg(base + reg::kRingProd, 0, "RING_PROD after the reset");
+      h.expect_reg(base + reg::kRingCons, 0, "RING_CONS after the reset");
+    }
+    h.info(std::string(reset_race ? "reset_fault" : "w1c_race") + ": write performed at S" + (d < 0 ? "" : "+") +
+           std::to_string(d) + ": " + outcome + ", o_irq from the error beat " + irq_text);
+    clear_stats(h, victim);
+    h.enable(victim);
+  }
+  h.memory.clear_errors();
+  h.send(victim, 20, random_channel(h));
+  h.finish_clean({victim});
+  for (const std::string &w : wrong) h.info(w);
+  if (!wrong.empty()) h.env.fail(std::to_string(wrong.size()) + " outcomes differ from the concurrent-request rules (listed above)");
+}
+
+void test_rel_w1c_race(Harness &h) { fault_race(h, false); }
+void test_rel_reset_fault(Harness &h) { fault_race(h, true); }
+
+// ---------------------------------------------------------------------------
+// STAT_CLR in the cycle a counter increments: the counter reads 0.
+//
+// A vector sent to a DISABLED context is dropped and counted in STAT_DROP. Reads
+// placed one cycle apart find the first cycle I in which the count shows, so the
+// increment happens in I-1. A STAT_CLR performed in P clears from P+1, so the
+// count ends at 1 when P is I-2 or earlier and at 0 from P = I-1 on.
+
+void test_rel_statclr_race(Harness &h) {
+  h.start();
+  h.regs.jitter = false;
+  const int ctx = 2 % h.num_ctx;
+  const uint32_t addr = reg::ctx(ctx, reg::kStatDrop);
+  SampleVector probe;
+  probe.ctx = ctx;
+  probe.first = probe.last = true;
+
+  // Actions relative to t0, the cycle the probe is forced in
+  long t0 = -1, second_beat = -1, read_accept = -1, write_accept = -1;
+  long read_rel = -100, write_rel = -100;
+  bool read_ok = false, write_ok = false;
+  uint32_t read_value = 0;
+  h.env.every_cycle([&] {
+    if (t0 < 0) return;
+    const Ports &p = h.env.ports();
+    const long rel = h.env.cycle() - t0;
+    if (rel == 0) h.chan.force(probe);
+    if (p.smp_tvalid && p.smp_tready && int(p.smp_tdest) == ctx && p.smp_tuser == 0) second_beat = rel;
+    if (rel == read_rel - 1)
+      h.regs.post_read(addr, [&](uint32_t v) { read_value = v; });
+    if (rel == write_rel - 1) h.regs.post_write(reg::ctx(ctx, reg::kStatClr), 1);
+    if (rel == read_accept) read_ok = p.s_arvalid && p.s_arready;
+    if (rel == write_accept) write_ok = p.s_awvalid && p.s_awready && p.s_wvalid && p.s_wready;
+  });
+  auto round = [&](long read_at, long write_at) {
+    h.regs.write(reg::ctx(ctx, reg::kStatClr), 1);
+    h.regs.wait_idle();
+    h.env.run(10);
+    read_rel = read_at;  // the read is accepted at read_at and shows read_at + 1
+    write_rel = write_at;
+    read_accept = read_at;
+    write_accept = write_at;
+    read_ok = write_ok = false;
+    second_beat = -1;
+    t0 = h.env.cycle() + 12;
+    h.env.run(80);
+    h.regs.wait_idle();
+    t0 = -1;
+    if (second_beat != 2) h.env.fail("the probe's second beat was accepted at " + std::to_string(second_beat) + ", expected 2");
+    if (read_at > -100 && !read_ok) h.env.fail("the STAT_DROP read was not accepted in its planned cycle");
+    if (write_at > -100 && !write_ok) h.env.fail("the STAT_CLR write was not accepted in its planned cycle");
+  };
+
+  // First cycle the count shows
+  long shows = -1;
+  for (long at = 0; at < 40 && shows < 0; at++) {
+    round(at - 1, -100);
+    if (read_value > 1) h.env.fail("STAT_DROP read " + std::to_string(read_value) + " after one dropped vector");
+    if (read_value == 1) shows = at;
+  }
+  if (shows < 0) h.env.fail("STAT_DROP did not count the dropped vector within 40 cycles");
+  h.info("statclr_race: STAT_DROP first shows the dropped vector " + std::to_string(shows) + " cycles after the probe was forced");
+
+  std::vector<std::string> wrong;
+
+  // A clear followed at once by a read: the read shows 0 from the cycle after the clear is performed
+  {
+    round(-100, -100);
+    long waccept = -1, raccept = -1;
+    bool tracking = true;
+    h.env.every_cycle([&] {
+      if (!tracking) return;
+      const Ports &p = h.env.ports();
+      if (p.s_awvalid && p.s_awready && p.s_awaddr == reg::ctx(ctx, reg::kStatClr)) waccept = h.env.cycle();
+      if (p.s_arvalid && p.s_arready && p.s_araddr == addr) raccept = h.env.cycle();
+    });
+    uint32_t v = 99;
+    h.regs.post_write(reg::ctx(ctx, reg::kStatClr), 1);
+    h.regs.post_read(addr, [&](uint32_t x) { v = x; });
+    h.regs.wait_idle();
+    tracking = false;
+    // The clear is performed in waccept + 1 and shows from waccept + 2; the read shows raccept + 1
+    const long gap = raccept + 1 - (waccept + 2);
+    h.info("statclr_race: a read accepted " + std::to_string(raccept - waccept) + " cycles after the STAT_CLR write shows " +
+           std::to_string(v));
+    if (gap >= 0 && v != 0)
+      wrong.push_back("a read accepted " + std::to_string(raccept - waccept) + " cycles after a STAT_CLR write shows " +
+                      std::to_string(v) + ", expected 0");
+  }
+
+  for (long p = shows - 6; p <= shows; p++) {
+    // Performed in p, so accepted in p - 1
+    round(-100, p - 1);
+    const uint32_t v = h.regs.read(addr);
+    const uint32_t want = p <= shows - 2 ? 1 : 0;
+    h.info("statclr_race: STAT_CLR performed at I" + std::to_string(p - shows) + ": STAT_DROP " + std::to_string(v) +
+           ", expected " + std::to_string(want));
+    if (v != want)
+      wrong.push_back("STAT_CLR performed at I" + std::to_string(p - shows) + " left STAT_DROP " + std::to_string(v) +
+                      ", expected " + std::to_string(want));
+  }
+  for (const std::string &w : wrong) h.info(w);
+  if (!wrong.empty()) h.env.fail(std::to_string(wrong.size()) + " outcomes differ from the STAT_CLR rule (listed above)");
+}
+
+// ---------------------------------------------------------------------------
+// Descriptors are read in order, and only below the RING_PROD in force
+
+void test_rel_prod_in_force(Harness &h) {
+  h.start();
+  h.regs.jitter = false;
+  h.memory.latency_min = 1;
+  h.memory.latency_max = 4;
+  const int victim = 0;
+  CtxSetup s = setup_of(make_mode(4, 2, 0, 4));
+  s.ring_log2 = 3;
+  s.axi_limit = 8;
+  h.setup(victim, s);
+  const uint32_t prod_addr = reg::ctx(victim, reg::kRingProd);
+  const uint64_t ring = h.est.ring_base(victim);
+  const int entries = h.est.ring_entries(victim);
+
+  // (cycle from which a value is in force, value)
+  std::vector<std::pair<long, uint16_t>> prods = {{0, 0}};
+  uint16_t next = 0;
+  long reads = 0, gated = 0, least = 1 << 30, last_read = -1;
+  h.env.every_cycle([&] {
+    const Ports &p = h.env.ports();
+    const long now = h.env.cycle();
+    if (p.s_awvalid && p.s_awready && p.s_wvalid && p.s_wready && p.s_awaddr == prod_addr)
+      prods.push_back({now + 2, uint16_t(p.s_wdata)});
+    if (!(p.m_arvalid && p.m_arready) || p.m_araddr < ring || p.m_araddr >= ring + 16 * uint64_t(entries)) return;
+    uint16_t in_force = 0;
+    long since = 0;
+    for (const auto &e : prods)
+      if (e.first <= now) {
+        in_force = e.second;
+        since = e.first;
+      }
+    const int slot = int((p.m_araddr - ring) / 16);
+    if (slot != next % entries)
+      h.env.fail("descriptor read of slot " + std::to_string(slot) + ", expected descriptor " + std::to_string(next) +
+                 " in slot " + std::to_string(next % entries));
+    if (uint16_t(in_force - next) == 0 || uint16_t(in_force - next) > entries)
+      h.env.fail("descriptor " + std::to_string(next) + " read with RING_PROD " + std::to_string(in_force) + " in force");
+    // A read of the newest descriptor whose doorbell came after the previous read waited for it
+    if (uint16_t(in_force - next) == 1 && since > last_read) {
+      gated++;
+      least = std::min(least, now - since);
+    }
+    last_read = now;
+    reads++;
+    next++;
+  });
+  // One short block at a time, so that doorbells and descriptor reads meet
+  bool feeding = true;
+  int sent = 0;
+  h.env.every_cycle([&] {
+    if (feeding && h.est.unposted(victim) == 0 && !h.est.doorbell_pending(victim) && h.env.chance(0.2) &&
+        h.sb.pending(victim) < 6) {
+      h.send(victim, h.env.uniform(1, 3), random_channel(h));
+      sent++;
+    }
+  });
+  h.env.wait_until([&] { return sent >= 150; }, 400000, "150 blocks to be posted");
+  feeding = false;
+  h.finish_clean({victim});
+  h.info("prod_in_force: " + std::to_string(reads) + " descriptor reads in order, " + std::to_string(gated) +
+         " of them waited for their doorbell, the closest " + std::to_string(least) +
+         " cycles after the new RING_PROD was in force");
+  if (gated < 50) h.env.fail("fewer than 50 descriptor reads waited for their doorbell, so the rule was hardly exercised");
+}
+
+// ---------------------------------------------------------------------------
+// CFG_COMMIT in the cycle the pending descriptor is read.
+//
+// A commit of mode X is pending for descriptor k, descriptor k is posted and
+// its read held in memory, and the shadow holds mode Y. Before the read a commit
+// of Y meets RING_PROD k+1 against PENDING_IDX k and is rejected with CFG_BUSY.
+// After the read nothing is pending, so it becomes pending for descriptor k+1.
+// Reads placed one cycle apart find the first cycle C in which PENDING shows 0,
+// so the read takes place in C-1, and a commit performed in C-1 is checked
+// against the state after the read.
+
+void test_rel_commit_race(Harness &h) {
+  h.start();
+  h.regs.jitter = false;
+  h.memory.latency_min = h.memory.latency_max = 2;
+  const int victim = 0;
+  const uint32_t base = reg::ctx(victim, 0);
+  const Mode modes[2] = {make_mode(4, 2, 0, 4, 16, 127), make_mode(std::min(6, h.build.nr_max), 2, 1, 4, 20, 100)};
+  h.setup(victim, setup_of(modes[1]));
+
+  bool armed = false;
+  long release = -1, desc_done = -1, write_at = -1, read_at = -1;
+  bool accepted = false;
+  uint32_t read_value = 0;
+  h.memory.on_read_done = [&](int ctx, uint64_t addr, uint64_t, long cycle) {
+    const uint64_t ring = h.est.ring_base(victim);
+    if (armed && ctx == victim && addr >= ring && addr < ring + 16 * uint64_t(h.est.ring_entries(victim)))
+      desc_done = cycle - release;
+  };
+  h.env.every_cycle([&] {
+    if (!armed) return;
+    const Ports &p = h.env.ports();
+    const long rel = h.env.cycle() - release;
+    if (rel == -1) h.memory.hold[victim] = false;
+    if (write_at > -100 && rel == write_at - 2) h.regs.post_write(base + reg::kCfgCommit, 1);
+    if (write_at > -100 && rel == write_at - 1) accepted = p.s_awvalid && p.s_awready && p.s_wvalid && p.s_wready;
+    if (read_at > -100 && rel == read_at - 1) h.regs.post_read(base + reg::kCfgStatus, [&](uint32_t v) { read_value = v; });
+    if (read_at > -100 && rel == read_at) accepted = p.s_arvalid && p.s_arready;
+  });
+
+  int next_mode = 0;
+  long desc_at = -1;
+  // Commits X pending, posts its block with the read held and lets it go; returns RING_PROD
+  auto round = [&](long write, long read) -> uint16_t {
+    const Mode &x = modes[next_mode];
+    const Mode &y = modes[1 - next_mode];
+    h.env.wait_until([&] { return h.sb.pending(victim) == 0; }, 100000, "the previous block");
+    h.memory.hold[victim] = true;
+    if (h.commit(victim, x)) h.env.fail(ctx_name(victim) + ": commit of X rejected");
+    const uint16_t k = h.est.prod(victim);
+    h.expect_reg(base + reg::kCfgStatus, 1 | uint32_t(k) << 16, "CFG_STATUS with X pending");
+    h.send(victim, 8, random_channel(h));
+    h.env.wait_until([&] { return h.memory.outstanding(victim) > 0; }, 20000, "the descriptor read");
+    h.env.wait_until([&] { return !h.est.doorbell_pending(victim); }, 2000, "the doorbell");
+    h.regs.write(base + reg::kCfg, h.cfg_word(y));
+    h.regs.write(base + reg::kCfgClamp, uint32_t(y.clamp));
+    h.regs.wait_idle();
+    h.env.run(20);
+    accepted = false;
+    desc_done = -1;
+    write_at = write;
+    read_at = read;
+    release = h.env.cycle() + 20;
+    armed = true;
+    h.env.run(100);
+    armed = false;
+    if (desc_done < 0) h.env.fail("the held descriptor read did not finish");
+    if (desc_at >= 0 && desc_done != desc_at)
+      h.env.fail("the descriptor read finished " + std::to_string(desc_done) + " cycles after its release, " +
+                 std::to_string(desc_at) + " in the first round");
+    desc_at = desc_done;
+    if ((write > -100 || read > -100) && !accepted) h.env.fail("an access was not accepted in its planned cycle");
+    return uint16_t(k + 1);
+  };
+
+  // First cycle CFG_STATUS shows PENDING clear
+  long clear_at = -1;
+  for (long j = 0; j < 40 && clear_at < 0; j++) {
+    round(-1000, desc_at < 0 ? j : desc_at + j - 4);
+    if (!(read_value & 1)) clear_at = (desc_at < 0 ? j : desc_at + j - 4) + 1;
+    next_mode = 1 - next_mode;
+  }
+  if (clear_at < 0) h.env.fail("CFG_STATUS.PENDING did not clear within 40 cycles of the descriptor read");
+  h.info("commit_race: the descriptor read finished " + std::to_string(desc_at) + " cycles after its release and PENDING "
+         "first shows clear at " + std::to_string(clear_at));
+
+  std::vector<std::string> wrong;
+  for (int d = -3; d <= 1; d++) {
+    const long p = clear_at - 1 + d;
+    const Mode &x = modes[next_mode];
+    const Mode &y = modes[1 - next_mode];
+    const uint16_t prod = round(p, -1000);
+    h.env.run(20);
+    const uint32_t evt = h.regs.read(base + reg::kEvent) & (reg::kEvtCfgBusy | reg::kEvtCfgErr);
+    const uint32_t status = h.regs.read(base + reg::kCfgStatus);
+    const uint32_t active = h.regs.read(base + reg::kCfgActive);
+    const bool after = d >= 0;
+    const uint32_t want_evt = after ? 0 : reg::kEvtCfgBusy;
+    const uint32_t want_status = after ? 1 | uint32_t(prod) << 16 : 0;
+    const std::string text = "commit performed at C" + std::to_string(d - 1) + ": EVENT " + hex(evt) + ", CFG_STATUS " +
+                             hex(status) + ", CFG_ACTIVE " + hex(active);
+    h.info("commit_race: " + text);
+    if (evt != want_evt || status != want_status || active != h.cfg_word(x))
+      wrong.push_back(text + ", expected EVENT " + hex(want_evt) + ", CFG_STATUS " + hex(want_status) + ", CFG_ACTIVE " +
+                      hex(h.cfg_word(x)));
+    h.regs.write(base + reg::kEvent, 0x18);
+    // The harness binds Y to the next block when it is pending
+    if (status & 1) {
+      if (h.commit(victim, y)) h.env.fail(ctx_name(victim) + ": a replacing commit of Y rejected");
+      next_mode = 1 - next_mode;
+    }
+  }
+  h.send(victim, 20, random_channel(h));
+  h.finish_clean({victim});
+  for (const std::string &w : wrong) h.info(w);
+  if (!wrong.empty()) h.env.fail(std::to_string(wrong.size()) + " outcomes differ from the commit rule (listed above)");
+}
+
+// ---------------------------------------------------------------------------
+// LLR credits 65535 beats ahead: more than 32,768 beats leave on one grant
+
+void test_rel_llr_credit_max(Harness &h) {
+  h.dec.window[0] = 65535;
+  h.start();
+  const Mode m = make_mode(h.build.nr_max, h.build.nt_max, 2, 4);
+  CtxSetup s = setup_of(m);
+  s.ring_log2 = 6;
+  s.axi_limit = 4;
+  h.setup(0, s);
+  h.env.wait_until([&] { return h.dec.granted(0) == 65535; }, 2000, "65535 beats of credit");
+  h.dec.withhold[0] = true;
+  const long want = 32768 + 2048;
+  long beats = 0;
+  while (beats < want) {
+    const int len = 200;
+    h.send(0, len, random_channel(h, 10, 25));
+    beats += (len * m.llrs_per_vector() + 15) / 16;
+  }
+  h.wait_done(2000000);
+  h.info("llr_credit_max: " + std::to_string(h.dec.beats[0]) + " beats on one grant of 65535, " +
+         std::to_string(h.dec.granted(0)) + " credits left");
+  if (h.dec.beats[0] != beats || h.dec.granted(0) != 65535 - beats)
+    h.env.fail("ctx=0: " + std::to_string(h.dec.beats[0]) + " beats sent, expected " + std::to_string(beats));
+  h.finish_clean({0});
+}
+
 const TestRegistration r_desc_err("rel_desc_err", test_rel_desc_err);
 const TestRegistration r_len_err("rel_len_err", test_rel_len_err);
 const TestRegistration r_ring_err("rel_ring_err", test_rel_ring_err);
@@ -776,6 +1270,12 @@ const TestRegistration r_quiesce("rel_quiesce", test_rel_quiesce);
 const TestRegistration r_axi_limit("rel_axi_limit", test_rel_axi_limit);
 const TestRegistration r_drain("rel_drain", test_rel_drain);
 const TestRegistration r_ceiling("rel_ceiling", test_rel_ceiling);
+const TestRegistration r_w1c_race("rel_w1c_race", test_rel_w1c_race);
+const TestRegistration r_reset_fault("rel_reset_fault", test_rel_reset_fault);
+const TestRegistration r_statclr_race("rel_statclr_race", test_rel_statclr_race);
+const TestRegistration r_prod_in_force("rel_prod_in_force", test_rel_prod_in_force);
+const TestRegistration r_commit_race("rel_commit_race", test_rel_commit_race);
+const TestRegistration r_llr_credit_max("rel_llr_credit_max", test_rel_llr_credit_max);
 
 }  // namespace
 }  // namespace tb
