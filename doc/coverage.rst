@@ -237,3 +237,122 @@ Only the full build at seed 1 is measured. The reduced build, the unit
 testbenches and other seeds add nothing to these figures. ``get_coverage()``
 of a covergroup returns 0 in this Verilator, so every figure is read from the
 coverage data.
+
+Feature test plan
+-----------------
+
+Every feature and rule of ``interface.rst`` is listed below with the
+top-level tests that check its outcome at the ports of ``jmd_top``, against
+the bit-exact model where LLRs are involved. The last column says whether a
+broken feature would fail one of those tests. Every test runs in
+``make test`` on both builds unless the row says otherwise. The release tests
+(``rel_*``) are in ``dv/tb/tb_tests_release.cpp``. Two of them fail today and
+are listed in ``KNOWN_FAIL``.
+
+Every run of the harness also checks, whatever the test, that every LLR matches
+the model, that ``TKEEP``, ``TLAST`` and ``TID`` are right, that no block is
+lost, duplicated or given to another context, that no beat leaves without an
+LLR credit, that no sample credit exceeds the space a context can hold, that
+every read is aligned, within 4 KB, of an unused ID, at most eight in all and
+within the context's ``AXI_LIMIT``, that every output refuses transfers in
+the global reset, and that the ready outputs are high in the first cycle after
+it. The table leaves these out unless a test is needed to reach them.
+
+=============================================== ============================================ ==================================
+feature or rule                                 tests                                        fails if broken
+=============================================== ============================================ ==================================
+sample stream, TDEST, TUSER markers             every test, ``protocol``                     yes
+protocol errors counted (``STAT_PROTO``)        ``protocol``                                 yes, a TDEST mismatch may be
+                                                                                             counted on either context
+sample credits, reserve, clear                  ``burst``, ``rel_smp_space``,                yes
+                                                ``corner_reset_access``
+shared ceiling ``SMP_CEIL``, pool exhausted     ``rel_smp_space``                            yes
+drops without credit (``STAT_DROP``)            ``rel_smp_space``, ``global_reset``          yes
+AXI reads, IDs, order, interleave, 4 KB split   every test (memory model)                    yes
+eight trackers in use                           ``rel_axi_limit``                            yes on the full build, printed
+                                                                                             only on the reduced one
+``AXI_LIMIT``, lowered with reads in flight     ``multi``, ``rel_axi_limit``                 yes
+``CTRL.QUIESCE``, ``STATUS.QUIESCED``           ``rel_quiesce``, ``global_reset``            yes
+AXI error faults its own context only           ``axi_error``                                yes
+``FAULT.DESC_ERR``, ``RING_CONS`` held          ``rel_desc_err``                             yes
+``FAULT.RING_ERR``                              ``rel_ring_err``                             yes
+``FAULT.LEN_ERR``, no vector past the           ``rel_len_err``                              yes, except the ``TLAST`` of such
+descriptor's length                                                                          a block, which is not specified
+descriptors read in order, below the            ``rel_prod_in_force``                        yes
+``RING_PROD`` in force
+ring indices past 65535                         ``rel_index_wrap`` (``measure-release``,     yes, not in ``make test``
+                                                reduced build)
+sorted QR, deficient and zero columns           every test, ``corner_singular``              yes
+rotation, K-best, Schnorr-Euchner order         every test, ``corner_modes``                 yes
+K smallest kept, tie-break                      ``corner_ties``                              yes
+Nt 2 QPSK K 16 equals exhaustive max-log        ``exhaustive``                               yes, full build only
+clamp, saturation, scaling, Gray mapping,       ``corner_saturation``, ``modes``,            yes
+de-permutation                                  ``noiseless_qam``
+every Nr, Nt, modulation and K                  ``corner_modes``, ``modes``                  yes
+double-buffered channel state                   ``bank_reuse``, ``corner_reset_stages``      yes, ``bank_reuse`` full build only
+group eligibility (channel, egress space)       ``rel_smp_space``, ``withhold``,             yes
+                                                ``iso_egress_align``
+LLR packing, ``TKEEP``, ``TLAST``, ``TID``      every test, ``iso_short_last``               yes
+LLR credits, one beat at a time                 ``llr_window``, ``trickle``,                 yes
+                                                ``trickle_heavy``
+LLR credits 65535 ahead                         ``rel_llr_credit_max``                       yes for a count of 15 bits or
+                                                                                             fewer
+one sink withholding credits                    ``withhold``, ``iso_egress_align``           yes
+egress reserves and ceiling, ``EGR_RSV``        ``iso_egress_align``, ``iso_egr_rsv``,       yes, the pending-mode rule on the
+                                                ``reconfig``                                 full build only
+weighted shares (``WEIGHT``)                    ``iso_fairness``, ``iso_fairness_odd``       ``measure-isolation`` only
+committed share, slots and QR time              ``iso_committed``, ``iso_qr_share``          ``measure-isolation`` only
+ceiling share of slots                          ``rel_ceiling``                              yes
+ceiling share of QR time                        none                                         no
+configuration commit, pending, busy             ``reconfig``, ``rel_commit_race``            yes
+context states, enable, drain, reset            ``ctx_reset``, ``drain``, ``rel_drain``,     yes
+                                                ``rel_regs``, ``corner_reset_stages``
+no descriptor read while DRAINING, drain        ``rel_drain``                                yes
+waits for LLR credits
+commands that do not apply are ignored          ``rel_regs``, ``rel_ring_err``,              yes
+                                                ``corner_reset_access``
+epoch                                           ``ctx_reset``, ``rel_regs`` (wraps)          yes
+statistics ``STAT_*``, ``STAT_CLR``             every test (``finish_clean``), ``rel_regs``  yes
+register reset values, ranges, RO fields,       ``regs``, ``rel_regs``                       yes
+strobes, unmapped addresses, while-disabled
+``EVENT`` W1C, ``EVENT_EN``, ``IRQ_STATUS``,    ``regs``, ``rel_regs``, ``axi_error``,       yes
+``o_irq``                                       ``rel_w1c_race``
+``POOLS``                                       ``rel_smp_space``, ``iso_egr_rsv``,          yes
+                                                ``iso_egress_align``
+global reset, first cycle after it              ``global_reset``, ``corner_reset_access``    yes
+context reset in mid-traffic, first cycle       ``ctx_reset``, ``corner_reset_access``,      yes
+after it                                        ``corner_reset_stages``
+=============================================== ============================================ ==================================
+
+The rows of the table of concurrent requests:
+
+=============================================== ============================================ ==================================
+case                                            tests                                        result
+=============================================== ============================================ ==================================
+W1C to EVENT as hardware sets the bit           ``rel_w1c_race``                             passes
+STAT_CLR as a counter increments                ``rel_statclr_race``                         fails (known issue)
+CFG_COMMIT as the pending descriptor is read    ``rel_commit_race``                          passes
+RING_PROD written while descriptors are read    ``rel_prod_in_force``                        passes
+RESET while the context's QR job runs           ``corner_reset_stages``                      passes
+RESET in the cycle a fault is raised            ``rel_reset_fault``                          fails (known issue)
+two contexts' credit messages                   every test with several contexts             passes, a lost message shows only
+                                                                                             as a hang
+a fault on a FAULTED context                    ``rel_ring_err``                             passes
+CTX_CMD in the cycle before the state changes   ``corner_reset_access``                      passes
+EGR_RSV written while a commit is pending       ``iso_egr_rsv``                              passes, full build only
+=============================================== ============================================ ==================================
+
+The race tests place an access in a chosen cycle with the AXI4-Lite jitter
+off, measure first when the hardware's own change shows at the ports or in a
+register, and then check each side of the collision cycle. ``rel_reset_fault``
+finds that a RESET performed in the cycle the fault is raised loses to it
+(``EVENT.FAULT`` is set), and ``rel_statclr_race`` that a STAT_CLR performed
+two or three cycles before the increment shows in ``STAT_DROP`` loses the
+increment.
+
+Not tested at the top level: the ceiling share of QR time, a DRAIN that gives
+way to a fault in its cycle or the next, and descriptors read at most two
+ahead. The share tests run only through ``make measure-isolation``, so
+``make test`` does not check the weighted or committed shares.
+``rel_index_wrap`` takes about 5.5 million cycles (330 s) and runs only
+through ``make measure-release``.

@@ -4,3 +4,14 @@ RELEASE_TESTS := rel_desc_err rel_len_err rel_ring_err rel_smp_space rel_regs re
 	rel_llr_credit_max
 TOP_TESTS += $(RELEASE_TESTS)
 TOP_TESTS_REDUCED += $(RELEASE_TESTS)
+
+# Long release tests run through measure-release on the reduced build, whose
+# harness keeps every block's model state in less memory
+RELEASE_LONG := rel_index_wrap
+
+.PHONY: measure-release
+
+$(RELEASE_LONG:%=test-top-reduced-%): test-top-reduced-%: $(BUILD)/tb_reduced/tb FORCE
+	$(call top_run,reduced,$*,test-top-reduced-$*)
+
+measure-release: $(RELEASE_LONG:%=test-top-reduced-%)

@@ -71,10 +71,8 @@ void expect_no_reads(Harness &h, const ReadLog &log, int ctx, long cycles, const
 int64_t clip16(double v) { return int64_t(std::clamp(std::nearbyint(v), -32767.0, 32767.0)); }
 
 // A block whose descriptor gives desc_len vectors while the stream carries
-// stream_len. The LLRs of the first expect_len vectors are expected and may be
-// lost. A descriptor in raw replaces the encoded one.
-void send_mismatched(Harness &h, int ctx, int desc_len, int stream_len, int expect_len,
-                     const std::vector<uint8_t> &raw = {}) {
+// stream_len. The LLRs of the first expect_len vectors are expected and may be lost.
+void send_mismatched(Harness &h, int ctx, int desc_len, int stream_len, int expect_len) {
   static long next_id = 1000000;
   static const double amp[3] = {0.70710678118654752, 0.31622776601683794, 0.15430334996209191};
   const Mode m = h.mode(ctx);
@@ -97,7 +95,7 @@ void send_mismatched(Harness &h, int ctx, int desc_len, int stream_len, int expe
       for (int k = 0; k < 4; k++) bytes[16 + 4 * size_t(j * m.nr + i) + k] = uint8_t(word >> (8 * k));
     }
   const uint64_t addr = h.est.place_channel(ctx, bytes);
-  h.est.post(ctx, addr, desc_len, raw);
+  h.est.post(ctx, addr, desc_len);
   const jmd::QrResult qr = jmd::sorted_qr(b, m, hm, nv);
 
   ExpectedBlock e;
@@ -1261,6 +1259,36 @@ void test_rel_llr_credit_max(Harness &h) {
   h.finish_clean({0});
 }
 
+// ---------------------------------------------------------------------------
+// Ring indices past 65535: RING_PROD and RING_CONS wrap, and nothing faults
+
+void test_rel_index_wrap(Harness &h) {
+  h.start();
+  CtxSetup s = setup_of(make_mode(4, 2, 0, 4));
+  s.ring_log2 = 6;
+  s.axi_limit = 4;
+  h.setup(0, s);
+  const long total = 65536 + 300;
+  long sent = 0;
+  h.env.every_cycle([&] {
+    while (sent < total && h.sb.pending(0) < 48) {
+      h.send(0, 2, random_channel(h, 10, 25));
+      sent++;
+    }
+  });
+  long shown = 0;
+  while (sent < total) {
+    h.env.run(10000);
+    if (sent / 16384 != shown) {
+      shown = sent / 16384;
+      h.info("index_wrap: " + std::to_string(sent) + " blocks posted by cycle " + std::to_string(h.env.cycle()) +
+             ", RING_CONS " + std::to_string(read_ctx(h, 0, reg::kRingCons)));
+    }
+  }
+  h.finish_clean({0});
+  h.info("index_wrap: " + std::to_string(total) + " blocks, RING_PROD and RING_CONS at " + std::to_string(h.est.prod(0)));
+}
+
 const TestRegistration r_desc_err("rel_desc_err", test_rel_desc_err);
 const TestRegistration r_len_err("rel_len_err", test_rel_len_err);
 const TestRegistration r_ring_err("rel_ring_err", test_rel_ring_err);
@@ -1276,6 +1304,7 @@ const TestRegistration r_statclr_race("rel_statclr_race", test_rel_statclr_race)
 const TestRegistration r_prod_in_force("rel_prod_in_force", test_rel_prod_in_force);
 const TestRegistration r_commit_race("rel_commit_race", test_rel_commit_race);
 const TestRegistration r_llr_credit_max("rel_llr_credit_max", test_rel_llr_credit_max);
+const TestRegistration r_index_wrap("rel_index_wrap", test_rel_index_wrap);
 
 }  // namespace
 }  // namespace tb
