@@ -300,15 +300,17 @@ LLR credits 65535 ahead                         ``rel_llr_credit_max``          
 one sink withholding credits                    ``withhold``, ``iso_egress_align``           yes
 egress reserves and ceiling, ``EGR_RSV``        ``iso_egress_align``, ``iso_egr_rsv``,       yes, the pending-mode rule on the
                                                 ``reconfig``                                 full build only
-weighted shares (``WEIGHT``)                    ``iso_fairness``, ``iso_fairness_odd``       ``measure-isolation`` only
-committed share, slots and QR time              ``iso_committed``, ``iso_qr_share``          ``measure-isolation`` only
+weighted shares (``WEIGHT``)                    ``rel_weights``, ``iso_fairness``,           yes, 8:4:2:2 and odd lengths only
+                                                ``iso_fairness_odd``                         in ``measure-isolation``
+committed share of slots                        ``rel_committed``, ``iso_committed``         yes
+committed share of QR time                      ``iso_qr_share``                             ``measure-isolation`` only
 ceiling share of slots                          ``rel_ceiling``                              yes
 ceiling share of QR time                        none                                         no
 configuration commit, pending, busy             ``reconfig``, ``rel_commit_race``            yes
 context states, enable, drain, reset            ``ctx_reset``, ``drain``, ``rel_drain``,     yes
                                                 ``rel_regs``, ``corner_reset_stages``
 no descriptor read while DRAINING, drain        ``rel_drain``                                yes
-waits for LLR credits
+waits for LLR credits, RESET while DRAINING
 commands that do not apply are ignored          ``rel_regs``, ``rel_ring_err``,              yes
                                                 ``corner_reset_access``
 epoch                                           ``ctx_reset``, ``rel_regs`` (wraps)          yes
@@ -322,6 +324,7 @@ strobes, unmapped addresses, while-disabled
 global reset, first cycle after it              ``global_reset``, ``corner_reset_access``    yes
 context reset in mid-traffic, first cycle       ``ctx_reset``, ``corner_reset_access``,      yes
 after it                                        ``corner_reset_stages``
+reset frees sample and egress space             ``rel_reset_frees``                          yes
 =============================================== ============================================ ==================================
 
 The rows of the table of concurrent requests:
@@ -352,7 +355,7 @@ increment.
 
 Not tested at the top level: the ceiling share of QR time, a DRAIN that gives
 way to a fault in its cycle or the next, and descriptors read at most two
-ahead. The share tests run only through ``make measure-isolation``, so
-``make test`` does not check the weighted or committed shares.
+ahead. The committed share of QR time is checked only through
+``make measure-isolation``.
 ``rel_index_wrap`` takes about 5.5 million cycles (330 s) and runs only
 through ``make measure-release``.

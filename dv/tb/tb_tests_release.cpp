@@ -721,6 +721,36 @@ void test_rel_drain(Harness &h) {
     clear_stats(h, victim);
     h.enable(victim);
   }
+  // RESET of a DRAINING context: the reset completes, with RESET_DONE and no DRAIN_DONE
+  for (int k = 0; k < 3; k++) h.send(victim, h.env.uniform(30, 60), random_channel(h));
+  h.env.wait_until([&] { return h.sb.open(victim); }, 100000, "the victim to be inside a block");
+  h.dec.withhold[victim] = true;
+  h.dec.aborts_expected[victim]++;
+  const long aborts = h.dec.aborts[victim];
+  const long clears = h.chan.clears(victim);
+  h.regs.write(reg::ctx(victim, reg::kCtxCmd), reg::kCmdDrain);
+  h.env.run(3000);
+  h.expect_reg(reg::ctx(victim, reg::kCtxState), reg::kDraining | (read_ctx(h, victim, reg::kCtxState) & 0xF00),
+               "CTX_STATE of a draining context whose sink withholds credits");
+  h.chan.discard(victim);
+  h.est.hold[victim] = true;
+  h.sb.allow_drop(victim);
+  h.regs.write(reg::ctx(victim, reg::kCtxCmd), reg::kCmdReset);
+  h.wait_state(victim, reg::kDisabled, 100000);
+  h.env.wait_until([&] { return h.dec.aborts[victim] > aborts && h.chan.clears(victim) > clears; }, 20000,
+                   "the abort and clear of the reset");
+  const uint32_t evt = read_ctx(h, victim, reg::kEvent);
+  if ((evt & (reg::kEvtResetDone | reg::kEvtDrainDone)) != reg::kEvtResetDone)
+    h.env.fail(ctx_name(victim) + ": EVENT " + hex(evt) + " after a reset of a draining context, expected RESET_DONE alone");
+  h.regs.write(reg::ctx(victim, reg::kEvent), evt);
+  h.env.run(200);
+  if (h.dec.aborts[victim] != aborts + 1) h.env.fail(ctx_name(victim) + ": more than one abort for a reset during a drain");
+  h.sb.flush(victim, "context reset");
+  h.est.restart(victim);
+  h.est.hold[victim] = false;
+  h.dec.withhold[victim] = false;
+  clear_stats(h, victim);
+  h.enable(victim);
   h.send(victim, 20, random_channel(h));
   h.finish_clean(ctxs);
 }
@@ -1289,6 +1319,156 @@ void test_rel_index_wrap(Harness &h) {
   h.info("index_wrap: " + std::to_string(total) + " blocks, RING_PROD and RING_CONS at " + std::to_string(h.est.prod(0)));
 }
 
+// ---------------------------------------------------------------------------
+// Slot shares in every 16,384-cycle window, short enough for every run: two
+// weighted contexts at 12:4, or one context committed to 25% with weight 1
+// against three of weight 16. Both are counted from LLR vector completions.
+
+void share_run(Harness &h, bool committed) {
+  constexpr long kWindow = 16384;
+  h.start();
+  h.memory.latency_min = 10;
+  h.memory.latency_max = 40;
+  const Mode m = make_mode(4, 2, 0, 4);
+  const std::vector<int> ctxs = committed ? std::vector<int>{0, 1, 2, 3} : std::vector<int>{0, 1};
+  const std::vector<int> weights = committed ? std::vector<int>{1, 16, 16, 16} : std::vector<int>{12, 4};
+  auto times = VectorTimes::attach(h);
+  for (size_t i = 0; i < ctxs.size(); i++) {
+    CtxSetup s = setup_of(m);
+    s.weight = weights[i];
+    s.ring_log2 = 5;
+    s.axi_limit = 4;
+    h.dec.window[ctxs[i]] = 4096;
+    h.setup(ctxs[i], s);
+    times->track(ctxs[i], m.llrs_per_vector());
+  }
+  if (committed) h.regs.write(reg::ctx(0, reg::kRate), 64);
+
+  // Every context stays backlogged with 128-vector blocks
+  bool feeding = true;
+  h.env.every_cycle([&] {
+    if (!feeding) return;
+    for (int c : ctxs)
+      while (h.sb.pending(c) < 3) h.send(c, 128, random_channel(h, 5, 20));
+  });
+  h.env.wait_until([&] {
+    for (int c : ctxs)
+      if (h.sb.blocks_done[c] < 1) return false;
+    return true;
+  }, 200000, "the first block of every context");
+  const long from = h.env.cycle();
+  h.env.run(4 * kWindow + 64);
+  const long to = h.env.cycle();
+  feeding = false;
+  h.finish_clean(ctxs);
+
+  int total = 0;
+  for (int w : weights) total += w;
+  bool ok = true;
+  std::string text;
+  for (size_t i = 0; i < ctxs.size(); i++) {
+    const std::vector<long> &t = times->cycles[ctxs[i]];
+    double lo = 1, hi = 0;
+    for (long start = from; start + kWindow <= to; start += 16) {
+      const long n = std::lower_bound(t.begin(), t.end(), start + kWindow) - std::lower_bound(t.begin(), t.end(), start);
+      const double share = double(n) / double(kWindow / 4);
+      lo = std::min(lo, share);
+      hi = std::max(hi, share);
+    }
+    char line[160];
+    if (committed && i == 0) {
+      ok &= lo >= 0.25;
+      std::snprintf(line, sizeof line, " ctx %d committed 25%%: %.2f%% to %.2f%%;", ctxs[i], 100 * lo, 100 * hi);
+    } else {
+      const double target = committed ? 0.75 / 3 : double(weights[i]) / total;
+      if (!committed) ok &= lo >= target - 0.03 && hi <= target + 0.03;
+      std::snprintf(line, sizeof line, " ctx %d weight %d target %.2f%%: %.2f%% to %.2f%%;", ctxs[i], weights[i],
+                    100 * target, 100 * lo, 100 * hi);
+    }
+    text += line;
+  }
+  std::printf("%s: slot shares in 16,384-cycle windows every 16 cycles from %ld to %ld:%s\n",
+              committed ? "committed" : "weights", from, to, text.c_str());
+  if (!ok)
+    h.env.fail(committed ? "the committed context got less than 25% of the slots in a window"
+                         : "a slot share strayed more than 3 points from its weight share in a window");
+}
+
+void test_rel_weights(Harness &h) { share_run(h, false); }
+void test_rel_committed(Harness &h) { share_run(h, true); }
+
+// ---------------------------------------------------------------------------
+// A context reset frees the context's egress and sample space
+
+void test_rel_reset_frees(Harness &h) {
+  const int c = 0, other = 1;
+  h.dec.withhold[c] = true;
+  h.dec.window[c] = 0;
+  h.start();
+  // QPSK Nt 2: a 16-vector group takes 2 words, so the 2-page reserve holds 16 groups
+  const Mode m = make_mode(4, 2, 0, 4);
+  const uint32_t base = reg::ctx(c, 0);
+  h.regs.write(base + reg::kEgrRsv, 2);
+  h.expect_reg(base + reg::kEgrRsv, 2, "EGR_RSV of 2 pages without shared pages");
+  CtxSetup s = setup_of(m);
+  s.smp_ceil = h.num_ctx * 128 / 16 - 4 * h.num_ctx;
+  h.setup(c, s);
+  h.setup(other, s);
+  h.chan.hold[other] = true;
+  h.est.hold[other] = true;
+
+  // Each round fills the egress reserve and the sample space, then resets the context
+  for (int round = 0; round < 2; round++) {
+    // More than the egress reserve and the whole sample space take, so the context holds every shared page
+    const int space = 16 * (4 + s.smp_ceil);
+    for (int k = 0; k < (256 + space + 64) / 160 + 1; k++) h.send(c, 160, random_channel(h, 10, 25));
+    uint32_t last = read_ctx(h, c, reg::kStatVec);
+    long sent = h.chan.sent[c];
+    for (int pass = 0;; pass++) {
+      h.env.progress();
+      h.env.run(2000);
+      const uint32_t n = read_ctx(h, c, reg::kStatVec);
+      if (n == last && h.chan.sent[c] == sent) break;
+      last = n;
+      sent = h.chan.sent[c];
+      if (pass == 20) h.env.fail(ctx_name(c) + ": STAT_VEC still moving with its LLR credits withheld");
+    }
+    h.info("reset_frees: round " + std::to_string(round) + ", " + std::to_string(last) +
+           " vectors detected into the 2-page egress reserve with no LLR credit, " + std::to_string(sent) +
+           " vectors accepted");
+    if (last != 256)
+      h.env.fail(ctx_name(c) + ": " + std::to_string(last) + " vectors detected with no LLR credit, expected the 256 that "
+                 "2 reserve pages hold" + (round ? " after a context reset freed them" : ""));
+    if (h.dec.beats[c] != 0) h.env.fail(ctx_name(c) + ": LLR beat without a credit");
+
+    // The other context, its descriptors held, gets the shared sample pages only once the reset frees them
+    long other_before = 0;
+    if (round == 1) {
+      h.chan.hold[other] = false;
+      for (int k = 0; k < 4; k++) h.send(other, 64, random_channel(h, 10, 25));
+      h.env.run(3000);
+      other_before = h.chan.sent[other];
+      if (other_before >= 256)
+        h.env.fail(ctx_name(other) + ": " + std::to_string(other_before) +
+                   " vectors accepted beside a context that holds the shared sample pages");
+    }
+    h.reset_ctx(c, true);
+    clear_stats(h, c);
+    h.enable(c);
+    if (round == 1) {
+      h.env.wait_until([&] { return h.chan.sent[other] >= 256; }, 50000, "the other context to fill the freed pages");
+      h.info("reset_frees: the other context took " + std::to_string(other_before) + " vectors before the reset and " +
+             std::to_string(h.chan.sent[other]) + " after it");
+    }
+  }
+
+  h.est.hold[other] = false;
+  h.dec.withhold[c] = false;
+  h.dec.window[c] = 256;
+  h.send(c, 40, random_channel(h, 10, 25));
+  h.finish_clean({c, other});
+}
+
 const TestRegistration r_desc_err("rel_desc_err", test_rel_desc_err);
 const TestRegistration r_len_err("rel_len_err", test_rel_len_err);
 const TestRegistration r_ring_err("rel_ring_err", test_rel_ring_err);
@@ -1305,6 +1485,9 @@ const TestRegistration r_prod_in_force("rel_prod_in_force", test_rel_prod_in_for
 const TestRegistration r_commit_race("rel_commit_race", test_rel_commit_race);
 const TestRegistration r_llr_credit_max("rel_llr_credit_max", test_rel_llr_credit_max);
 const TestRegistration r_index_wrap("rel_index_wrap", test_rel_index_wrap);
+const TestRegistration r_weights("rel_weights", test_rel_weights);
+const TestRegistration r_committed("rel_committed", test_rel_committed);
+const TestRegistration r_reset_frees("rel_reset_frees", test_rel_reset_frees);
 
 }  // namespace
 }  // namespace tb
