@@ -51,7 +51,15 @@ require_file = test -f $(1) || { echo "error: $(1) missing" >&2; exit 1; }
 all: lint test elab
 
 # Lint
-lint: $(BUILDS:%=lint-%)
+lint: $(BUILDS:%=lint-%) lint-format
+
+# Every RTL file must already be in Verible's format
+lint-format: FORCE
+	@$(call require,verible-verilog-format)
+	status=0; for file in $(wildcard rtl/*.sv rtl/common/*.sv rtl/asap7/*.sv); do \
+		verible-verilog-format --verify $$file > /dev/null 2>&1 \
+			|| { echo "error: $$file is not in Verible's format" >&2; status=1; }; \
+	done; exit $$status
 
 lint-%: FORCE
 	@$(call require_file,$(FILELIST_$*))

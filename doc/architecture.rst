@@ -132,3 +132,8 @@ group issue to last LLR, K 16   400 cycles or fewer
 level stage                     18 cycles from first parent in to first survivor out
 logic per cycle                 one 16 x 16 multiply or one 32-bit add
 =============================== =============================================
+
+A few products are wider than 16 x 16: the QR lanes multiply 18 by 20 bits,
+jmd_lvl forms ``b^2`` and ``b rd`` from 18-bit operands, and jmd_soft splits
+the distance by scale product into two 11 x 25 partial products. Each still
+has a stage to itself, and ``make synth`` times them at the slow corner.

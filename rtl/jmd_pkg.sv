@@ -32,7 +32,7 @@ package jmd_pkg;
   localparam int LVL_W = (NUM_LEVELS > 1) ? $clog2(NUM_LEVELS) : 1;
   localparam int KIDX_W = $clog2(K_MAX);
 
-  // Arithmetic formats (see doc/interface.rst, "Arithmetic")
+  // Arithmetic formats
   localparam int SAMPLE_W = 16;  // y and H components, LSB 2^-11
   localparam int NV_W = 32;  // noise variance, LSB 2^-22
   localparam int Q_W = 16;  // Q^H components, LSB 2^-14
@@ -211,9 +211,9 @@ package jmd_pkg;
   // Helpers
   function automatic int unsigned bits_per_dim(mod_e mod);
     case (mod)
-      MOD_QPSK: bits_per_dim = 1;
+      MOD_QPSK:  bits_per_dim = 1;
       MOD_QAM16: bits_per_dim = 2;
-      default: bits_per_dim = 3;
+      default:   bits_per_dim = 3;
     endcase
   endfunction
 

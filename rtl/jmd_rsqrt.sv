@@ -1,11 +1,10 @@
 // Pipelined reciprocal square root of a 40-bit integer, five stages.
 //
 // We normalize the input by an even shift, look up the seed y0 (and its
-// square t, which the table also holds) and take one Newton step. The result
-// (sh, f, y1) is the RSQ of the arithmetic rules bit for bit, so 1/sqrt(x) is
-// about y1 * 2^(sh/2 - 34). A tag travels with each input, and the outputs
-// hold their value until the next result. Both products share one
-// multiplier, so inputs must be at least three cycles apart.
+// square t, which the table also holds) and take one Newton step, so 1/sqrt(x)
+// is about y1 * 2^(sh/2 - 34). Both products share one multiplier, so inputs
+// must be at least three cycles apart. A tag travels with each input, and the
+// outputs hold their value until the next result.
 module jmd_rsqrt #(
     parameter  int TAG_W   = 1,
     localparam int LATENCY = 5

@@ -2,14 +2,10 @@
 // queue's buffer and writes Q^H, the real R rows and the soft-output
 // parameters into the channel-state bank.
 //
-// Schedule: each column's first norm is taken as soon as the column is in,
-// which comes four entries a cycle. Every step then picks the minimum-norm
-// column, computes q and pushes the other columns, in groups of
-// QR_CMUL / NT_MAX, through R entries, updates and new norms on all lanes,
-// each operation going out as soon as its input is written. A step takes its
-// lane cycles (32 at most) plus about 17 for the last norms, the pivot and q,
-// or one dependency chain of about 33 cycles when few columns are left, and a
-// 16 x 8 job is written back about 350 cycles after its start.
+// Every step picks the minimum-norm column, computes q and pushes the other
+// columns, in groups of QR_CMUL / NT_MAX, through R entries, updates and new
+// norms on all lanes, each operation going out as soon as its input is
+// written.
 module jmd_sqrd (
     input  logic                                      i_clk,
     input  logic                                      i_rst_n,

@@ -231,7 +231,7 @@ module jmd_top
     end
   end
 
-  assign o_active = active_r;
+  assign o_active = active_r && i_rst_n;
 
   // Registers
   jmd_csr u_csr (
@@ -622,7 +622,7 @@ module jmd_top
 `ifndef SYNTHESIS
   // Top-level invariants
   a_active_low_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |=> !o_active);
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_active);
   a_tready_low_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_smp_tready);
   a_arvalid_low_in_reset :

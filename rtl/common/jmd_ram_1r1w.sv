@@ -5,7 +5,7 @@
 // defined, larger arrays are tiled from fakeregfile macros in width slices
 // and depth banks, with a registered bank select on the read side.
 //
-// Reading the address being written in the same cycle returns the OLD data.
+// Reading the address being written in the same cycle returns the old data.
 // Callers that need the new word must bypass it themselves.
 module jmd_ram_1r1w #(
     parameter  int DEPTH  = 256,
