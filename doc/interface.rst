@@ -423,7 +423,10 @@ later. A ``DRAIN`` that applies still gives way to a fault raised in that cycle
 or the next one.
 
 A fault moves RUNNING or DRAINING to FAULTED, sets the cause in ``FAULT`` and
-sets ``EVENT.FAULT``. Only that context stops.
+sets ``EVENT.FAULT``. Only that context stops. Its issue stops at once, even
+inside a group. LLR words that were already packed still leave as credits
+allow, so the context's stream can end inside a block without ``TLAST``. The
+LLR abort at the completion of its reset closes that block.
 
 Shares
 ~~~~~~

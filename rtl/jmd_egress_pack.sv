@@ -233,10 +233,13 @@ module jmd_egress_pack
   a_group_continues :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (accept && !in_vec_r.tag.grp_first) |-> open_r && open_ctx_r == ctx);
+  // A fault or a reset cuts its context's group short for good, so a group may
+  // start over an open one only if that one belongs to another context or to
+  // an old epoch
   a_group_starts_clean :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (accept && in_vec_r.tag.grp_first && open_r) |->
-      open_epoch_r != i_ctx_epoch[open_ctx_r]);
+      open_ctx_r != ctx || open_epoch_r != i_ctx_epoch[open_ctx_r]);
   a_inner_group_whole_words :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (accept && in_vec_r.tag.grp_last && !in_vec_r.tag.blk_last) |-> rest == '0);
