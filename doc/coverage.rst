@@ -276,8 +276,8 @@ eight trackers in use                           ``rel_axi_limit``               
 AXI error faults its own context only           ``axi_error``                                yes
 ``FAULT.DESC_ERR``, ``RING_CONS`` held          ``rel_desc_err``                             yes
 ``FAULT.RING_ERR``                              ``rel_ring_err``                             yes
-``FAULT.LEN_ERR``, no vector past the           ``rel_len_err``                              yes, except the ``TLAST`` of such
-descriptor's length                                                                          a block, which is not specified
+``FAULT.LEN_ERR``, no vector past the           ``rel_len_err``                              yes, a faulted block may end
+descriptor's length                                                                          without ``TLAST``
 descriptors read in order, below the            ``rel_prod_in_force``                        yes
 ``RING_PROD`` in force
 ring indices past 65535                         ``rel_index_wrap`` (``measure-release``,     yes, not in ``make test``

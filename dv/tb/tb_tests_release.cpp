@@ -240,10 +240,10 @@ void test_rel_len_err(Harness &h) {
     const char *what;
   };
   // A long stream block may leave the descriptor's vectors and nothing beyond.
-  // A short one may leave its vectors, never more. Whether the LLRs of such a
-  // block end in TLAST is not specified, and the scoreboard expects TLAST at
-  // the descriptor's length, so no descriptor here ends on a full group (where
-  // every vector it gives can be issued before the fault).
+  // A short one may leave its vectors, never more. A faulted context's LLRs
+  // can end inside the block without TLAST, while the scoreboard expects TLAST
+  // at the descriptor's length, so no descriptor here ends on a full group
+  // (where every vector it gives can leave before the fault).
   const Case cases[] = {{20, 25, "stream 5 vectors longer"},
                         {35, 48, "stream longer, past a group boundary"},
                         {33, 34, "stream one vector longer"},
