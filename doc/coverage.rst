@@ -319,6 +319,10 @@ register reset values, ranges, RO fields,       ``regs``, ``rel_regs``          
 strobes, unmapped addresses, while-disabled
 ``EVENT`` W1C, ``EVENT_EN``, ``IRQ_STATUS``,    ``regs``, ``rel_regs``, ``axi_error``,       yes
 ``o_irq``                                       ``rel_w1c_race``
+cycle each event is set                         ``rel_event_timing`` (CFG_ERR, CFG_BUSY,     yes
+                                                RSV_ERR, DRAIN_DONE), ``rel_reset_fault``
+                                                (FAULT), ``corner_reset_access``
+                                                (RESET_DONE)
 ``POOLS``                                       ``rel_smp_space``, ``iso_egr_rsv``,          yes
                                                 ``iso_egress_align``
 global reset, first cycle after it              ``global_reset``, ``corner_reset_access``    yes

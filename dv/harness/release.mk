@@ -1,7 +1,7 @@
 # Release tests of jmd_top (dv/tb/tb_tests_release.cpp)
 RELEASE_TESTS := rel_desc_err rel_len_err rel_ring_err rel_smp_space rel_regs rel_quiesce rel_axi_limit \
 	rel_drain rel_ceiling rel_w1c_race rel_reset_fault rel_statclr_race rel_prod_in_force rel_commit_race \
-	rel_llr_credit_max rel_weights rel_committed rel_reset_frees
+	rel_llr_credit_max rel_weights rel_committed rel_reset_frees rel_event_timing
 TOP_TESTS += $(RELEASE_TESTS)
 TOP_TESTS_REDUCED += $(RELEASE_TESTS)
 

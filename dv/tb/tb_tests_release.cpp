@@ -1469,6 +1469,150 @@ void test_rel_reset_frees(Harness &h) {
   h.finish_clean({c, other});
 }
 
+// ---------------------------------------------------------------------------
+// Event timing at o_irq. CFG_ERR, CFG_BUSY and RSV_ERR are set from the cycle
+// in which the write that raised them takes effect, two cycles after its
+// address and data are accepted. DRAIN_DONE is set one cycle after CTX_STATE
+// first shows DISABLED, found with reads placed after the drain's last beat.
+
+void test_rel_event_timing(Harness &h) {
+  const int d = 2;
+  h.dec.withhold[d] = true;
+  h.dec.window[d] = 0;
+  h.start();
+  h.regs.jitter = false;
+  std::vector<std::string> wrong;
+
+  uint32_t watch_addr = 0;
+  long accept = -1, rise = -1;
+  bool watching = false;
+  h.env.every_cycle([&] {
+    if (!watching) return;
+    const Ports &p = h.env.ports();
+    if (accept < 0 && p.s_awvalid && p.s_awready && p.s_wvalid && p.s_wready && p.s_awaddr == watch_addr)
+      accept = h.env.cycle();
+    if (accept >= 0 && rise < 0 && p.irq) rise = h.env.cycle();
+  });
+  auto timed_write = [&](int ctx, uint32_t offset, uint32_t data, uint32_t event, const std::string &what) {
+    const uint32_t base = reg::ctx(ctx, 0);
+    h.regs.wait_idle();
+    h.env.run(4);
+    if (h.env.ports().irq) h.env.fail("o_irq high before " + what);
+    watch_addr = base + offset;
+    accept = rise = -1;
+    watching = true;
+    h.regs.write(base + offset, data);
+    h.env.run(10);
+    watching = false;
+    if (accept < 0) h.env.fail("the write of " + what + " was not seen on the port");
+    const long lag = rise < 0 ? -1 : rise - accept;
+    const uint32_t evt = h.regs.read(base + reg::kEvent);
+    h.info("event_timing: " + what + ": o_irq rose " + std::to_string(lag) + " cycles after the write was accepted, EVENT " +
+           hex(evt));
+    if (lag != 2) wrong.push_back(what + ": o_irq rose " + std::to_string(lag) + " cycles after the write was accepted, expected 2");
+    if (evt != event) wrong.push_back(what + ": EVENT " + hex(evt) + ", expected " + hex(event));
+    if ((h.regs.read(reg::kIrqStatus) >> ctx & 1) == 0) wrong.push_back(what + ": IRQ_STATUS bit clear");
+    h.regs.write(base + reg::kEvent, evt);
+  };
+
+  // CFG_ERR and RSV_ERR on a DISABLED context
+  const int c = 1;
+  h.regs.write(reg::ctx(c, reg::kEventEn), reg::kEvtCfgErr | reg::kEvtRsvErr);
+  h.regs.write(reg::ctx(c, reg::kCfg), 0x10000203);  // NR 3
+  timed_write(c, reg::kCfgCommit, 1, reg::kEvtCfgErr, "CFG_COMMIT of NR 3");
+  timed_write(c, reg::kEgrRsv, 65, reg::kEvtRsvErr, "EGR_RSV of 65 pages");
+
+  // CFG_BUSY: a commit pending for a posted descriptor that is not read yet
+  const Mode x = make_mode(4, 2, 0, 4), y = make_mode(6, 2, 1, 4);
+  CtxSetup s = setup_of(y);
+  s.event_en = reg::kEvtCfgBusy;
+  h.setup(c, s);
+  h.regs.write(reg::kCtrl, 1);
+  h.env.wait_until([&] { return (h.regs.read(reg::kStatus) & 1) != 0; }, 20000, "STATUS.QUIESCED");
+  if (h.commit(c, x)) h.env.fail(ctx_name(c) + ": commit rejected");
+  h.send(c, 10, random_channel(h));
+  h.env.wait_until([&] { return h.est.unposted(c) == 0 && !h.est.doorbell_pending(c); }, 5000, "the doorbell");
+  h.regs.write(reg::ctx(c, reg::kCfg), h.cfg_word(y));
+  timed_write(c, reg::kCfgCommit, 1, reg::kEvtCfgBusy, "CFG_COMMIT behind a posted descriptor");
+  h.regs.write(reg::kCtrl, 0);
+  h.wait_done(100000);
+
+  // DRAIN_DONE: the drain waits for two LLR beats that are granted at a chosen cycle
+  CtxSetup sd = setup_of(x);
+  sd.event_en = reg::kEvtDrainDone;
+  h.setup(d, sd);
+  long last_beat = -1, drain_rise = -1, lead = -1, read_at = -1;
+  bool read_ok = false;
+  uint32_t state = 0;
+  bool draining = false;
+  h.env.every_cycle([&] {
+    if (!draining) return;
+    const Ports &p = h.env.ports();
+    const long now = h.env.cycle();
+    if (p.llr_tvalid && p.llr_tready && int(p.llr_tid) == d && p.llr_tlast) last_beat = now;
+    if (last_beat < 0) return;
+    if (drain_rise < 0 && p.irq) drain_rise = now;
+    if (read_at >= 0 && now == last_beat + read_at - 1)
+      h.regs.post_read(reg::ctx(d, reg::kCtxState), [&](uint32_t v) { state = v; });
+    if (read_at >= 0 && now == last_beat + read_at) read_ok = p.s_arvalid && p.s_arready;
+  });
+  for (int round = 0; round < 3; round++) {
+    const uint32_t vec = read_ctx(h, d, reg::kStatVec);
+    h.send(d, 8, random_channel(h));
+    h.env.wait_until([&] { return h.chan.queued(d) == 0 && !h.chan.busy(); }, 5000, "the samples");
+    for (int k = 0; read_ctx(h, d, reg::kStatVec) != vec + 8; k++) {
+      if (k == 100) h.env.fail(ctx_name(d) + ": the 8 vectors were not detected");
+      h.env.run(20);
+    }
+    h.dec.aborts_expected[d]++;
+    const long aborts = h.dec.aborts[d];
+    const long clears = h.chan.clears(d);
+    h.regs.write(reg::ctx(d, reg::kCtxCmd), reg::kCmdDrain);
+    h.env.run(200);
+    h.expect_reg(reg::ctx(d, reg::kCtxState), reg::kDraining | (read_ctx(h, d, reg::kCtxState) & 0xF00),
+                 "CTX_STATE of a drain waiting for LLR credits");
+    h.regs.wait_idle();
+    last_beat = drain_rise = -1;
+    read_ok = false;
+    read_at = round == 0 ? -1 : lead - 1 - round;  // shows lead - round
+    if (round > 0 && read_at < 2) h.env.fail("o_irq rose too soon after the last beat to place a read before it");
+    draining = true;
+    h.dec.force_grant(d, 2);
+    h.env.wait_until([&] { return drain_rise >= 0 && h.dec.aborts[d] > aborts && h.chan.clears(d) > clears; }, 5000,
+                     "the end of the drain");
+    h.env.run(10);
+    draining = false;
+    const long seen = drain_rise - last_beat;
+    if (round == 0) {
+      lead = seen;
+      h.info("event_timing: o_irq rose " + std::to_string(lead) + " cycles after the drain's last LLR beat");
+    } else {
+      if (!read_ok) h.env.fail("the CTX_STATE read was not accepted in its planned cycle");
+      if (seen != lead) h.env.fail("o_irq rose " + std::to_string(seen) + " cycles after the last beat, " + std::to_string(lead) + " before");
+      const uint32_t shown = state & 7;
+      const uint32_t want = round == 1 ? reg::kDisabled : reg::kDraining;
+      h.info("event_timing: a CTX_STATE read showing the cycle " + std::to_string(round) + " before o_irq rose returned " +
+             std::to_string(shown));
+      if (shown != want)
+        wrong.push_back("CTX_STATE " + std::to_string(round) + " cycles before DRAIN_DONE showed: " + std::to_string(shown) +
+                        ", expected " + std::to_string(want));
+    }
+    const uint32_t evt = read_ctx(h, d, reg::kEvent);
+    if (evt != reg::kEvtDrainDone) wrong.push_back("EVENT " + hex(evt) + " after a drain, expected DRAIN_DONE");
+    h.regs.write(reg::ctx(d, reg::kEvent), evt);
+    h.chan.discard(d);
+    h.est.restart(d);
+    clear_stats(h, d);
+    h.enable(d);
+  }
+  h.dec.withhold[d] = false;
+  h.dec.window[d] = 256;
+  h.send(d, 20, random_channel(h));
+  h.finish_clean({c, d});
+  for (const std::string &w : wrong) h.info(w);
+  if (!wrong.empty()) h.env.fail(std::to_string(wrong.size()) + " event timings differ from the specification (listed above)");
+}
+
 const TestRegistration r_desc_err("rel_desc_err", test_rel_desc_err);
 const TestRegistration r_len_err("rel_len_err", test_rel_len_err);
 const TestRegistration r_ring_err("rel_ring_err", test_rel_ring_err);
@@ -1488,6 +1632,7 @@ const TestRegistration r_index_wrap("rel_index_wrap", test_rel_index_wrap);
 const TestRegistration r_weights("rel_weights", test_rel_weights);
 const TestRegistration r_committed("rel_committed", test_rel_committed);
 const TestRegistration r_reset_frees("rel_reset_frees", test_rel_reset_frees);
+const TestRegistration r_event_timing("rel_event_timing", test_rel_event_timing);
 
 }  // namespace
 }  // namespace tb
