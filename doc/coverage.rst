@@ -280,7 +280,7 @@ AXI error faults its own context only           ``axi_error``                   
 descriptor's length                                                                          without ``TLAST``
 descriptors read in order, below the            ``rel_prod_in_force``                        yes
 ``RING_PROD`` in force
-ring indices past 65535                         ``rel_index_wrap`` (``measure-release``,     yes, not in ``make test``
+ring indices past 65535, a ring of 4096         ``rel_index_wrap`` (``measure-release``,     yes, not in ``make test``
                                                 reduced build)
 sorted QR, deficient and zero columns           every test, ``corner_singular``              yes
 rotation, K-best, Schnorr-Euchner order         every test, ``corner_modes``                 yes
@@ -320,7 +320,7 @@ strobes, unmapped addresses, while-disabled
 ``EVENT`` W1C, ``EVENT_EN``, ``IRQ_STATUS``,    ``regs``, ``rel_regs``, ``axi_error``,       yes
 ``o_irq``                                       ``rel_w1c_race``
 cycle each event is set                         ``rel_event_timing`` (CFG_ERR, CFG_BUSY,     yes
-                                                RSV_ERR, DRAIN_DONE), ``rel_reset_fault``
+                                                RSV_ERR, DRAIN_DONE), ``rel_w1c_race``
                                                 (FAULT), ``corner_reset_access``
                                                 (RESET_DONE)
 ``POOLS``                                       ``rel_smp_space``, ``iso_egr_rsv``,          yes
@@ -361,5 +361,5 @@ Not tested at the top level: the ceiling share of QR time, a DRAIN that gives
 way to a fault in its cycle or the next, and descriptors read at most two
 ahead. The committed share of QR time is checked only through
 ``make measure-isolation``.
-``rel_index_wrap`` takes about 5.5 million cycles (330 s) and runs only
+``rel_index_wrap`` takes about 5.5 million cycles (220 to 330 s) and runs only
 through ``make measure-release``.

@@ -1290,12 +1290,13 @@ void test_rel_llr_credit_max(Harness &h) {
 }
 
 // ---------------------------------------------------------------------------
-// Ring indices past 65535: RING_PROD and RING_CONS wrap, and nothing faults
+// Ring indices past 65535 on the largest ring: RING_PROD and RING_CONS wrap,
+// the ring wraps 16 times, and nothing faults
 
 void test_rel_index_wrap(Harness &h) {
   h.start();
   CtxSetup s = setup_of(make_mode(4, 2, 0, 4));
-  s.ring_log2 = 6;
+  s.ring_log2 = 12;
   s.axi_limit = 4;
   h.setup(0, s);
   const long total = 65536 + 300;
