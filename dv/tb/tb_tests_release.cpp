@@ -182,7 +182,7 @@ void test_rel_desc_err(Harness &h) {
     const uint64_t channel = kChannelWindow + (uint64_t(victim) << 32) + 0x40000000ull + 0x1000 * uint64_t(kind);
     switch (kind) {
       case 0: raw = descriptor_bytes(channel, 0); break;
-      case 1: raw = descriptor_bytes(channel + 8 * uint64_t(h.env.uniform(0, 1)) + 4 * uint64_t(h.env.uniform(0, 1)) + 4, 20); break;
+      case 1: raw = descriptor_bytes(channel + 4 * uint64_t(h.env.uniform(1, 3)), 20); break;
       case 2:
         raw = descriptor_bytes(channel, 20);
         raw[5 + h.env.uniform(0, 2)] |= uint8_t(1 << h.env.uniform(0, 7));
