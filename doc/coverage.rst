@@ -361,5 +361,5 @@ Not tested at the top level: the ceiling share of QR time, a DRAIN that gives
 way to a fault in its cycle or the next, and descriptors read at most two
 ahead. The committed share of QR time is checked only through
 ``make measure-isolation``.
-``rel_index_wrap`` takes about 5.5 million cycles (220 to 330 s) and runs only
+``rel_index_wrap`` takes about 5.5 million cycles (220 to 370 s) and runs only
 through ``make measure-release``.
