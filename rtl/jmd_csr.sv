@@ -237,10 +237,10 @@ module jmd_csr
   logic  [    EVENTS-1:0] event_en_r      [NUM_CTX];
   logic  [    EVENTS-1:0] event_nxt       [NUM_CTX];
   logic  [    EVENTS-1:0] event_en_nxt    [NUM_CTX];
-  logic  [   NUM_CTX-1:0] cmd_enable_r;
-  logic  [   NUM_CTX-1:0] cmd_drain_r;
-  logic  [   NUM_CTX-1:0] cmd_reset_r;
-  logic  [   NUM_CTX-1:0] stat_clr_r;
+  logic  [   NUM_CTX-1:0] done;
+  logic  [RING_IDX_W-1:0] ring_prod       [NUM_CTX];
+  logic  [RING_IDX_W-1:0] ring_cons       [NUM_CTX];
+  logic  [   NUM_CTX-1:0] pending_valid;
 
   jmd_csr_axil u_axil (
       .i_clk      (i_clk),
@@ -274,6 +274,11 @@ module jmd_csr
   logic unused_byte_offset;
 
   assign unused_byte_offset = ^{wr_addr[1:0], rd_addr[1:0]};
+
+  // Registers change at the completion of a drain or reset, not at its flush
+  logic unused_flush;
+
+  assign unused_flush = ^i_ctx_flush;
   assign wr_block = wr_addr[AXIL_AW-1:BLOCK_LSB];
   assign wr_word = wr_addr[BLOCK_LSB-1:2];
   assign wr_global = wr_block < FIRST_CTX_BLOCK;
@@ -330,18 +335,28 @@ module jmd_csr
       assign wr_reg[r] = sel && wr_word == WORD_W'(r);
     end
 
+    // Completion of a drain or reset
+    // The cycle in which the context first shows DISABLED carries a done
+    // event. RING_PROD, RING_CONS and the pending configuration read as 0 from
+    // that cycle and their registers are cleared at its end. A write performed
+    // in that cycle already finds the context disabled and wins over the clear.
+    assign done[c] = i_evt_reset_done[c] || i_evt_drain_done[c];
+    assign ring_prod[c] = done[c] ? '0 : ring_prod_r[c];
+    assign ring_cons[c] = done[c] ? '0 : i_ring_cons[c];
+    assign pending_valid[c] = pending_valid_r[c] && !done[c];
+
     // Commit
-    // A commit in the cycle its pending configuration is applied, or in the
-    // cycle of a flush, is judged against the state after that event.
+    // A commit in the cycle its pending configuration is applied is judged
+    // against the state after that event.
     assign commit = wr_reg[R_CFG_COMMIT] && wr_data[0];
     assign commit_ok = mode_in_range(
         shadow_r[c].nr, shadow_r[c].nt, shadow_r[c].mod, shadow_r[c].k
     ) && egr_rsv_r[c] >= reserve_min(
         shadow_r[c].nt, shadow_r[c].mod
     );
-    assign pending_live = pending_valid_r[c] && !i_cfg_apply[c] && !i_ctx_flush[c];
-    assign prod_now = i_ctx_flush[c] ? '0 : ring_prod_r[c];
-    assign at_once = disabled && prod_now == i_ring_cons[c];
+    assign pending_live = pending_valid[c] && !i_cfg_apply[c];
+    assign prod_now = ring_prod[c];
+    assign at_once = disabled && prod_now == ring_cons[c];
     assign commit_err = commit && !commit_ok;
     assign commit_now = commit && commit_ok && at_once;
     assign commit_pend = commit && commit_ok && !at_once &&
@@ -356,12 +371,12 @@ module jmd_csr
       end else begin
         if (commit_now) begin
           active_r[c] <= shadow_r[c];
-        end else if (i_cfg_apply[c] && pending_valid_r[c]) begin
+        end else if (i_cfg_apply[c] && pending_valid[c]) begin
           active_r[c] <= pending_r[c];
         end
         if (commit_pend) begin
           pending_valid_r[c] <= 1'b1;
-        end else if (commit_now || i_cfg_apply[c] || i_ctx_flush[c]) begin
+        end else if (commit_now || i_cfg_apply[c] || done[c]) begin
           pending_valid_r[c] <= 1'b0;
         end
       end
@@ -381,7 +396,7 @@ module jmd_csr
       logic [7:0] pending_min;
       rsv_min = reserve_min(active_r[c].nt, active_r[c].mod);
       pending_min = reserve_min(pending_r[c].nt, pending_r[c].mod);
-      if (pending_valid_r[c] && pending_min > rsv_min) begin
+      if (pending_valid[c] && pending_min > rsv_min) begin
         rsv_min = pending_min;
       end
     end
@@ -450,10 +465,10 @@ module jmd_csr
             wr_data[3:0] <= 4'(RING_SIZE_MAX)) begin
           ring_size_r[c] <= wr_data[3:0];
         end
-        if (i_ctx_flush[c]) begin
-          ring_prod_r[c] <= '0;
-        end else if (wr_reg[R_RING_PROD]) begin
+        if (wr_reg[R_RING_PROD]) begin
           ring_prod_r[c] <= wr_data[RING_IDX_W-1:0];
+        end else if (done[c]) begin
+          ring_prod_r[c] <= '0;
         end
         if (wr_reg[R_AXI_LIMIT] && wr_data[3:0] != '0 && wr_data[3:0] <= 4'(AXI_LIMIT_MAX)) begin
           axi_limit_r[c] <= wr_data[3:0];
@@ -462,23 +477,14 @@ module jmd_csr
     end
 
     // Commands
-    // A command is judged against the state in the cycle of its write, the
-    // one a read taken with the write returns. jmd_ctx sees it a cycle later
-    // and would otherwise judge it against a state the software never read.
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        cmd_enable_r[c] <= 1'b0;
-        cmd_drain_r[c]  <= 1'b0;
-        cmd_reset_r[c]  <= 1'b0;
-        stat_clr_r[c]   <= 1'b0;
-      end else begin
-        cmd_enable_r[c] <= wr_reg[R_CTX_CMD] && wr_data[CMD_ENABLE] && disabled;
-        cmd_drain_r[c] <= wr_reg[R_CTX_CMD] && wr_data[CMD_DRAIN] && i_ctx_state[c] == CTX_RUNNING;
-        cmd_reset_r[c] <= wr_reg[R_CTX_CMD] && wr_data[CMD_RESET] &&
-            i_ctx_state[c] != CTX_RESETTING;
-        stat_clr_r[c] <= wr_reg[R_STAT_CLR] && wr_data[0];
-      end
-    end
+    // Commands and the statistics clear leave without a register, so jmd_ctx
+    // acts on them in the cycle the write is performed and judges a command
+    // against the state of that cycle. The path is the write decode here and
+    // the state update there, well inside a cycle.
+    assign o_cmd_enable[c] = wr_reg[R_CTX_CMD] && wr_data[CMD_ENABLE];
+    assign o_cmd_drain[c] = wr_reg[R_CTX_CMD] && wr_data[CMD_DRAIN];
+    assign o_cmd_reset[c] = wr_reg[R_CTX_CMD] && wr_data[CMD_RESET];
+    assign o_stat_clr[c] = wr_reg[R_STAT_CLR] && wr_data[0];
 
     // Events
     // A bit set by hardware in the cycle of a W1C write stays set.
@@ -507,11 +513,11 @@ module jmd_csr
     // Outputs
     assign o_ring_base[c] = {base_hi_r[c], base_lo_r[c], 4'h0};
     assign o_ring_size[c] = ring_size_r[c];
-    assign o_ring_prod[c] = ring_prod_r[c];
+    assign o_ring_prod[c] = ring_prod[c];
     assign o_axi_limit[c] = axi_limit_r[c];
     assign o_cfg_active[c] = active_r[c];
     assign o_cfg_pending[c] = pending_r[c];
-    assign o_cfg_pending_valid[c] = pending_valid_r[c];
+    assign o_cfg_pending_valid[c] = pending_valid[c];
     assign o_cfg_pending_idx[c] = pending_idx_r[c];
     assign o_weight[c] = weight_r[c];
     assign o_rate[c] = rate_r[c];
@@ -520,11 +526,6 @@ module jmd_csr
     assign o_egr_rsv[c] = egr_rsv_r[c];
     assign o_egr_ceil[c] = egr_ceil_r[c];
   end
-
-  assign o_cmd_enable = cmd_enable_r;
-  assign o_cmd_drain  = cmd_drain_r;
-  assign o_cmd_reset  = cmd_reset_r;
-  assign o_stat_clr   = stat_clr_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -583,7 +584,7 @@ module jmd_csr
         );
         R_CFG_CLAMP: rd_data[CLAMP_W-1:0] = shadow_r[rd_ctx].clamp;
         R_CFG_STATUS: begin
-          if (pending_valid_r[rd_ctx]) begin
+          if (pending_valid[rd_ctx]) begin
             rd_data[0]     = 1'b1;
             rd_data[31:16] = pending_idx_r[rd_ctx];
           end
@@ -610,8 +611,8 @@ module jmd_csr
         R_RING_BASE_LO: rd_data[31:4] = base_lo_r[rd_ctx];
         R_RING_BASE_HI: rd_data[BASE_HI_W-1:0] = base_hi_r[rd_ctx];
         R_RING_SIZE: rd_data[3:0] = ring_size_r[rd_ctx];
-        R_RING_PROD: rd_data[RING_IDX_W-1:0] = ring_prod_r[rd_ctx];
-        R_RING_CONS: rd_data[RING_IDX_W-1:0] = i_ring_cons[rd_ctx];
+        R_RING_PROD: rd_data[RING_IDX_W-1:0] = ring_prod[rd_ctx];
+        R_RING_CONS: rd_data[RING_IDX_W-1:0] = ring_cons[rd_ctx];
         R_AXI_LIMIT: rd_data[LIMIT_W-1:0] = axi_limit_r[rd_ctx];
         R_CTX_STATE: begin
           rd_data[2:0]  = i_ctx_state[rd_ctx];
@@ -653,13 +654,13 @@ module jmd_csr
         a_reserve_covers_active :
         assert (egr_rsv_r[c] >= reserve_min(active_r[c].nt, active_r[c].mod));
         a_reserve_covers_pending :
-        assert (!pending_valid_r[c] || egr_rsv_r[c] >= reserve_min(
+        assert (!pending_valid[c] || egr_rsv_r[c] >= reserve_min(
             pending_r[c].nt, pending_r[c].mod
         ));
         a_active_valid :
         assert (mode_in_range(active_r[c].nr, active_r[c].nt, active_r[c].mod, active_r[c].k));
         a_pending_valid :
-        assert (!pending_valid_r[c] || mode_in_range(
+        assert (!pending_valid[c] || mode_in_range(
             pending_r[c].nr, pending_r[c].nt, pending_r[c].mod, pending_r[c].k
         ));
       end

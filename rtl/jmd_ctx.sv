@@ -91,7 +91,6 @@ module jmd_ctx
   logic       [      CTX_W-1:0] stat_event_ctx   [NUM_STATS];
   logic       [  NUM_STATS-1:0] stat_event_r;
   logic       [      CTX_W-1:0] stat_event_ctx_r [NUM_STATS];
-  logic       [    NUM_CTX-1:0] stat_clr_r;
   logic       [     STAT_W-1:0] stat_inc         [NUM_STATS];
   logic       [     STAT_W-1:0] stat_r           [  NUM_CTX] [NUM_STATS];
 
@@ -202,7 +201,6 @@ module jmd_ctx
             FIN_WORK: begin
               if (work_done[c]) begin
                 flush_r[c]  <= 1'b1;
-                cause_r[c]  <= '0;
                 finish_r[c] <= FIN_UNITS;
                 settle_r[c] <= SETTLE_W'(SETTLE);
               end
@@ -210,6 +208,7 @@ module jmd_ctx
             FIN_UNITS: begin
               if (!i_busy_ingress[c] && !i_busy_egress[c]) begin
                 state_r[c]          <= CTX_DISABLED;
+                cause_r[c]          <= '0;
                 finish_r[c]         <= FIN_IDLE;
                 evt_reset_done_r[c] <= state_r[c] == CTX_RESETTING;
                 evt_drain_done_r[c] <= state_r[c] == CTX_DRAINING;
@@ -231,8 +230,9 @@ module jmd_ctx
   assign o_evt_reset_done = evt_reset_done_r;
   assign o_evt_drain_done = evt_drain_done_r;
 
-  // Statistics. Events and clears are registered together, so a clear in
-  // the cycle of an increment still wins.
+  // Statistics
+  // Events are registered before they count, while a clear acts in the cycle
+  // its write is performed. A clear in the cycle of an increment wins.
   assign stat_event[STAT_VEC] = i_stat_vec;
   assign stat_event[STAT_BLK] = i_stat_blk;
   assign stat_event[STAT_DROP] = i_stat_drop;
@@ -247,14 +247,12 @@ module jmd_ctx
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stat_event_r <= '0;
-      stat_clr_r   <= '0;
       for (int k = 0; k < NUM_STATS; k++) begin
         stat_event_ctx_r[k] <= '0;
       end
     end else begin
       stat_event_r     <= stat_event;
       stat_event_ctx_r <= stat_event_ctx;
-      stat_clr_r       <= i_stat_clr;
     end
   end
 
@@ -274,7 +272,7 @@ module jmd_ctx
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
         for (int k = 0; k < NUM_STATS; k++) begin
-          if (stat_clr_r[c]) begin
+          if (i_stat_clr[c]) begin
             stat_r[c][k] <= '0;
           end else if (stat_event_r[k] && stat_event_ctx_r[k] == CTX_W'(c)) begin
             stat_r[c][k] <= stat_inc[k];

@@ -199,7 +199,6 @@ module jmd_jobq_ctx
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      cons_r        <= '0;
       seq_r         <= '0;
       retired_r     <= 1'b0;
       pending_hit_r <= 1'b0;
@@ -209,9 +208,19 @@ module jmd_jobq_ctx
       pending_hit_r <= i_cfg_pending_valid && i_cfg_pending_idx == cons_r;
       apply_r       <= retire_good && pending_hit_r;
       if (retire_good) begin
-        cons_r <= cons_r + 1'b1;
-        seq_r  <= seq_r + 1'b1;
+        seq_r <= seq_r + 1'b1;
       end
+    end
+  end
+
+  // RING_CONS keeps its value through the flush and is cleared once the
+  // context is DISABLED. jmd_csr reads it as 0 in the first DISABLED cycle,
+  // while this register still holds the old index.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_state == CTX_DISABLED) begin
+      cons_r <= '0;
+    end else if (retire_good) begin
+      cons_r <= cons_r + 1'b1;
     end
   end
 

@@ -804,7 +804,9 @@ module tb_axi;
           flow_timer[c] = cycle + 10;
         end
         FLOW_DISABLED: begin
-          if (ring_cons[c] != '0 || job_valid[c] || ctx_busy[c]) begin
+          // RING_CONS is cleared at the end of the first DISABLED cycle
+          if ((ring_cons[c] != '0 && cycle > flow_timer[c] - 9) || job_valid[c] || ctx_busy[c]
+              ) begin
             error($sformatf("ctx %0d not clear after the flush", c));
           end
           if (cycle >= flow_timer[c]) begin

@@ -45,6 +45,7 @@ module tb_csr;
   localparam logic [31:0] CFG_RESET = 32'h1000_0204;
   localparam logic [31:0] EVT_FAULT = 32'h01;
   localparam logic [31:0] EVT_RESET_DONE = 32'h02;
+  localparam logic [31:0] EVT_DRAIN_DONE = 32'h04;
   localparam logic [31:0] EVT_CFG_ERR = 32'h08;
   localparam logic [31:0] EVT_CFG_BUSY = 32'h10;
   localparam logic [31:0] EVT_RSV_ERR = 32'h20;
@@ -315,6 +316,21 @@ module tb_csr;
     s_bready <= 1'b0;
   endtask
 
+  // End of a drain: the first DISABLED cycle carries DRAIN_DONE. In that
+  // cycle the doorbell, consumer index and pending configuration leave as 0.
+  task automatic complete(int c);
+    ring_cons[c] <= 16'h0011;
+    ctx_state[c] <= CTX_DISABLED;
+    evt_drain_done[c] <= 1'b1;
+    @(negedge clk);
+    expect_eq("o_ring_prod at completion", 32'(ring_prod[c]), 32'h0);
+    expect_eq("o_cfg_pending_valid at completion", 32'(cfg_pending_valid[c]), 32'h0);
+    @(posedge clk);
+    evt_drain_done[c] <= 1'b0;
+    ring_cons[c] <= '0;
+    write(ctx_addr(c, R_EVENT), EVT_DRAIN_DONE);
+  endtask
+
   task automatic wait_cycles(int n);
     repeat (n) @(posedge clk);
   endtask
@@ -434,11 +450,13 @@ module tb_csr;
     check_reg("ID read-only", A_ID, 32'h4A4D4401);
     check_reg("partial strobe ignored", ctx_addr(c, R_RING_PROD), 32'h1234);
 
-    // Flush clears the doorbell
+    // The flush keeps the doorbell, the completion clears it
     ctx_flush[c] <= 1'b1;
     @(posedge clk);
     ctx_flush[c] <= 1'b0;
-    check_reg("RING_PROD after flush", ctx_addr(c, R_RING_PROD), 32'h0);
+    check_reg("RING_PROD after flush", ctx_addr(c, R_RING_PROD), 32'h1234);
+    complete(c);
+    check_reg("RING_PROD after completion", ctx_addr(c, R_RING_PROD), 32'h0);
     foreach (ctx_state[i]) begin
       ctx_state[i] <= CTX_DISABLED;
     end
@@ -559,20 +577,38 @@ module tb_csr;
     check_reg("commit meets apply: applied", ctx_addr(c, R_CFG_ACTIVE), cfg_value(6, 2, 1, 1, 3));
     check_reg("commit meets apply: no event", ctx_addr(c, R_EVENT), 32'h0);
 
-    // A commit in the cycle of a flush is pending for descriptor 0
-    write(ctx_addr(c, R_CFG), cfg_value(8, 4, 0, 0, 5));
-    write_with_pulse(ctx_addr(c, R_CFG_COMMIT), 32'h1, PULSE_FLUSH, c);
-    check_reg("commit meets flush", ctx_addr(c, R_CFG_STATUS), 32'h0000_0001);
-    check_reg("flush clears RING_PROD", ctx_addr(c, R_RING_PROD), 32'h0);
+    // The flush keeps the pending configuration and the doorbell
+    ctx_state[c] <= CTX_RESETTING;
+    write_with_pulse(ctx_addr(c, R_CFG), cfg_value(8, 4, 0, 0, 5), PULSE_FLUSH, c);
+    check_reg("flush keeps pending", ctx_addr(c, R_CFG_STATUS), 32'h0007_0001);
+    check_reg("flush keeps RING_PROD", ctx_addr(c, R_RING_PROD), 32'h7);
 
-    // A flush clears the pending configuration
-    ctx_flush[c] <= 1'b1;
-    @(posedge clk);
-    ctx_flush[c] <= 1'b0;
-    check_reg("flush clears pending", ctx_addr(c, R_CFG_STATUS), 32'h0);
-    check_reg("flush keeps CFG_ACTIVE", ctx_addr(c, R_CFG_ACTIVE), cfg_value(6, 2, 1, 1, 3));
+    // A commit in the first DISABLED cycle finds the completion done and
+    // takes effect at once
     ctx_state[c] <= CTX_DISABLED;
+    write_with_pulse(ctx_addr(c, R_CFG_COMMIT), 32'h1, PULSE_RESET_DONE, c);
+    check_reg("commit meets completion: at once", ctx_addr(c, R_CFG_ACTIVE),
+              cfg_value(8, 4, 0, 0, 5));
+    check_reg("commit meets completion: nothing pending", ctx_addr(c, R_CFG_STATUS), 32'h0);
+    check_reg("completion clears RING_PROD", ctx_addr(c, R_RING_PROD), 32'h0);
+    check_reg("commit meets completion: no commit event", ctx_addr(c, R_EVENT), EVT_RESET_DONE);
+    write(ctx_addr(c, R_EVENT), EVT_RESET_DONE);
+
+    // The completion clears a pending configuration, and a doorbell written
+    // in the first DISABLED cycle is kept
+    write(ctx_addr(c, R_RING_PROD), 32'd3);
+    write(ctx_addr(c, R_CFG), cfg_value(6, 2, 1, 1, 3));
+    write(ctx_addr(c, R_CFG_COMMIT), 32'h1);
+    check_reg("pending before completion", ctx_addr(c, R_CFG_STATUS), 32'h0003_0001);
+    ctx_state[c] <= CTX_DRAINING;
     @(posedge clk);
+    ctx_state[c] <= CTX_DISABLED;
+    write_with_pulse(ctx_addr(c, R_RING_PROD), 32'd5, PULSE_RESET_DONE, c);
+    check_reg("completion clears pending", ctx_addr(c, R_CFG_STATUS), 32'h0);
+    check_reg("completion keeps CFG_ACTIVE", ctx_addr(c, R_CFG_ACTIVE), cfg_value(8, 4, 0, 0, 5));
+    check_reg("doorbell in the first DISABLED cycle kept", ctx_addr(c, R_RING_PROD), 32'h5);
+    write(ctx_addr(c, R_EVENT), EVT_RESET_DONE);
+    write(ctx_addr(c, R_RING_PROD), 32'd0);
   endtask
 
   // Egress reserve pool
@@ -662,9 +698,7 @@ module tb_csr;
     expect_reserve_refused("one page short of the pending mode", c, 32'(heavy_min - 1), held);
 
     // Once the pending mode is dropped the light minimum applies
-    ctx_flush[c] <= 1'b1;
-    @(posedge clk);
-    ctx_flush[c] <= 1'b0;
+    complete(c);
     check_reg("pending dropped", ctx_addr(c, R_CFG_STATUS), 32'h0);
     write(ctx_addr(c, R_EGR_RSV), 32'(reserve_pages(2, 0)) | 32'h0004_0000);
     check_reg("light minimum taken", ctx_addr(c, R_EGR_RSV), 32'(reserve_pages(2, 0
@@ -677,22 +711,12 @@ module tb_csr;
 
   // CTX_CMD with the bits of command (ENABLE, DRAIN, RESET), written while the
   // context is in state_at_write and moved to state_after right after the
-  // write cycle; checks the pulses that reach jmd_ctx
-  function automatic logic [2:0] commands_that_apply(logic [2:0] command, ctx_state_e state);
-    logic [2:0] apply;
-    apply[0] = command[0] && state == CTX_DISABLED;
-    apply[1] = command[1] && state == CTX_RUNNING;
-    apply[2] = command[2] && state != CTX_RESETTING;
-    return apply;
-  endfunction
-
+  // write cycle. Every bit written reaches jmd_ctx in the cycle the write is
+  // performed, whatever the state, because jmd_ctx judges it there.
   task automatic expect_commands(int c, logic [2:0] command, ctx_state_e state_at_write,
                                  ctx_state_e state_after);
-    logic [2:0] want;
     logic [2:0] seen;
     int         pulses;
-    want   = commands_that_apply(command, state_at_write);
-    seen   = '0;
     pulses = 0;
     ctx_state[c] <= state_at_write;
     while (!(s_awready && s_wready)) @(posedge clk);
@@ -705,29 +729,29 @@ module tb_csr;
     @(posedge clk);
     s_awvalid <= 1'b0;
     s_wvalid  <= 1'b0;
+    @(negedge clk);
+    seen = {cmd_reset[c], cmd_drain[c], cmd_enable[c]};
+    if (((cmd_enable | cmd_drain | cmd_reset) & ~(NUM_CTX'(1) << c)) != '0) begin
+      error("CTX_CMD pulses on the wrong context");
+    end
     @(posedge clk);
     ctx_state[c] <= state_after;
     repeat (6) begin
+      @(negedge clk);
       if (cmd_enable != '0 || cmd_drain != '0 || cmd_reset != '0) begin
         pulses++;
-        if (((cmd_enable | cmd_drain | cmd_reset) & ~(NUM_CTX'(1) << c)) != '0) begin
-          error("CTX_CMD pulses on the wrong context");
-        end
-        seen = {cmd_reset[c], cmd_drain[c], cmd_enable[c]};
       end
-      @(posedge clk);
     end
     s_bready <= 1'b0;
     checks++;
-    if (seen != want || pulses > 1) begin
+    if (seen != command || pulses != 0) begin
       error($sformatf(
-            "CTX_CMD %b written in %s, then %s: pulses %b for %0d cycles, expected %b",
+            "CTX_CMD %b written in %s, then %s: %b in the write cycle and %0d later pulses",
             command,
             state_at_write.name(),
             state_after.name(),
             seen,
-            pulses,
-            want
+            pulses
             ));
     end
   endtask
@@ -774,15 +798,14 @@ module tb_csr;
     end
     write(ctx_addr(c, R_EVENT_EN), 32'h0);
 
-    // Commands are one-cycle pulses, and only those that apply in the
-    // state of the write cycle are passed on
+    // Commands are one-cycle pulses in the write cycle, in every state
     for (int s = 0; s <= int'(CTX_FAULTED); s++) begin
       ctx_state[c] <= ctx_state_e'(s);
       @(posedge clk);
       expect_commands(c, 3'b111, ctx_state_e'(s), ctx_state_e'(s));
     end
 
-    // The state changes right after the write cycle: the write's state decides
+    // The state changes right after the write cycle
     expect_commands(c, 3'b001, CTX_RESETTING, CTX_DISABLED);
     expect_commands(c, 3'b001, CTX_DISABLED, CTX_RESETTING);
     expect_commands(c, 3'b010, CTX_RUNNING, CTX_FAULTED);

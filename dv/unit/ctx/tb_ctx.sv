@@ -161,6 +161,7 @@ module tb_ctx;
   int cov_reset_disabled;
   int cov_clear_wins;
   int cov_reset_ignored;
+  int cov_cause_cleared;
 
   // Checks on the state each context shows now against last cycle's inputs
   task automatic check();
@@ -249,9 +250,6 @@ module tb_ctx;
         if (!p.work_idle || (p.state == CTX_DRAINING && !p.banks_free)) begin
           error($sformatf("context %0d flushed with work left", c));
         end
-        if (cause[c] != '0) begin
-          error($sformatf("context %0d cause %b kept at its flush", c, cause[c]));
-        end
         flushed[c] = 1'b1;
       end
       if (ctx_state[c] == CTX_RESETTING && p.state != CTX_RESETTING
@@ -260,8 +258,9 @@ module tb_ctx;
         flushed[c] = 1'b0;
       end
 
-      // Cause bits accumulate while running, draining or faulted
-      if (!ctx_flush[c]) begin
+      // Cause bits accumulate while running, draining or faulted, and are
+      // kept until the context returns to DISABLED
+      begin
         bit [3:0] want;
         want = p.cause;
         if (!(p.reset && p.state != CTX_RESETTING) && (runs || p.state == CTX_FAULTED)) begin
@@ -269,6 +268,12 @@ module tb_ctx;
           if (p.state == CTX_FAULTED && p.fault_bits != '0) begin
             cov_accumulate++;
           end
+        end
+        if (finishing && ctx_state[c] == CTX_DISABLED) begin
+          if (p.cause != '0) begin
+            cov_cause_cleared++;
+          end
+          want = '0;
         end
         if (cause[c] != want) begin
           error($sformatf("context %0d cause %b, expected %b", c, cause[c], want));
@@ -288,13 +293,16 @@ module tb_ctx;
       end
     end
 
-    // Statistics show the events of two cycles ago
+    // Statistics show the events of two cycles ago and the clear of the
+    // last cycle, which wins
     while (stat_pipe.size() > 1) begin
       stat_event_t e;
-      e = stat_pipe.pop_front();
+      bit [N-1:0] clr;
+      e   = stat_pipe.pop_front();
+      clr = stat_pipe[0].clr;
       for (int c = 0; c < N; c++) begin
         for (int k = 0; k < NUM_STATS; k++) begin
-          if (e.clr[c]) begin
+          if (clr[c]) begin
             if (e.valid[k] && e.ctx[k] == c) begin
               cov_clear_wins++;
             end
@@ -487,10 +495,11 @@ module tb_ctx;
              cov_enable, cov_drain_done, cov_reset_done, cov_reset_disabled, cov_reset_ignored);
     $display("faults %0d, causes added while faulted %0d, resets winning over a fault %0d",
              cov_fault, cov_accumulate, cov_reset_wins);
-    $display("statistics clears meeting an increment %0d", cov_clear_wins);
+    $display("statistics clears meeting an increment %0d, causes cleared at completion %0d",
+             cov_clear_wins, cov_cause_cleared);
     if (cov_enable < 100 || cov_drain_done < 20 || cov_reset_done < 100 || cov_fault < 100
         || cov_accumulate < 20 || cov_reset_wins < 5 || cov_reset_disabled < 5
-        || cov_clear_wins < 20 || cov_reset_ignored < 5) begin
+        || cov_clear_wins < 20 || cov_reset_ignored < 5 || cov_cause_cleared < 5) begin
       error("a case was not reached often enough");
     end
     if (errors != 0) begin
