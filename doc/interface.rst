@@ -512,6 +512,8 @@ CFG_COMMIT in the cycle the pending descriptor is read   the commit is checked a
 RING_PROD write while descriptors are being read         reads use the old index until the write
 CTX_CMD RESET while the context's QR job runs            the job finishes and is discarded
 CTX_CMD RESET in the cycle a fault is raised             the reset wins, FAULT is cleared at completion
+RING_PROD write or commit while DRAINING or RESETTING    undone at completion: RING_PROD reads 0
+                                                         and no configuration is pending
 Two contexts' credit messages                            ``i_lcr`` takes one per cycle
 A fault on a context already FAULTED                     cause bits accumulate, one event
 CTX_CMD written in the cycle before the state changes    judged against the state of the write's

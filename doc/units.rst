@@ -240,7 +240,9 @@ the mode bound at the descriptor read, the context epoch, its sequence number
 (descriptors counted from 0 after enable) and ``bank = seq[0]``. A grant
 hands the job to ``jmd_sqrd`` (see below), and the buffer is refilled with the
 next block after ``i_hbuf_free``. Buffer beat 0 is the block's first 16
-bytes, so the noise variance is in bits 31:0 of beat 0.
+bytes, so the noise variance is in bits 31:0 of beat 0. ``o_ring_cons`` keeps
+its value through the flush and is cleared at the end of the first cycle in
+which the context is DISABLED.
 
 The read master ``jmd_axi_rd`` takes a context's read only while the
 context's count of reads is below ``i_axi_limit`` of the same cycle. A read
@@ -708,7 +710,9 @@ jmd_ctx
 
 A reset or drain completion raises ``o_ctx_flush`` for one cycle and then
 waits until ``i_busy_ingress`` and ``i_busy_egress`` fall before it reports
-completion.
+completion. ``o_fault_cause`` is kept through the flush and cleared with the
+return to DISABLED. Commands and ``i_stat_clr`` act at the end of the cycle in
+which they are high.
 
 jmd_csr
 -------
@@ -742,7 +746,7 @@ jmd_csr
    output logic [NUM_CTX-1:0]    o_cmd_reset,
    input  ctx_state_e            i_ctx_state [NUM_CTX],
    input  logic [EPOCH_W-1:0]    i_ctx_epoch [NUM_CTX],
-   input  logic [NUM_CTX-1:0]    i_ctx_flush,      // ring indices and pending cleared
+   input  logic [NUM_CTX-1:0]    i_ctx_flush,      // not used
    input  logic [3:0]            i_fault_cause [NUM_CTX],
    input  logic [NUM_CTX-1:0]    i_evt_fault,
    input  logic [NUM_CTX-1:0]    i_evt_reset_done,
@@ -750,10 +754,16 @@ jmd_csr
    input  logic [31:0]           i_stat [NUM_CTX][5],
    output logic [NUM_CTX-1:0]    o_stat_clr
 
-``o_cmd_enable``, ``o_cmd_drain`` and ``o_cmd_reset`` are one-cycle pulses in
-the cycle after the ``CTX_CMD`` write, and carry only the commands that apply
-to ``i_ctx_state`` in the cycle of the write. ``jmd_ctx`` checks them again
-against its own state. An ``EGR_RSV`` write is taken only when the reserves
+``o_cmd_enable``, ``o_cmd_drain``, ``o_cmd_reset`` and ``o_stat_clr`` are
+one-cycle pulses in the cycle in which the ``CTX_CMD`` or ``STAT_CLR`` write is
+performed. They are decoded from the held write without a register and carry
+every bit written. ``jmd_ctx`` applies the commands that fit its state in that
+cycle, so ``CTX_STATE`` and the counters change from the next cycle.
+``RING_PROD``, ``RING_CONS`` and the pending configuration read as 0, and
+leave on the ports as 0, in the cycle that carries ``i_evt_reset_done`` or
+``i_evt_drain_done``, which is the first DISABLED cycle. The registers are
+cleared at the end of that cycle, unless a ``RING_PROD`` write or a commit
+performed in it sets them again. An ``EGR_RSV`` write is taken only when the reserves
 still fit the pool and the new reserve covers ``o_cfg_active`` and, while
 ``o_cfg_pending_valid`` is set, ``o_cfg_pending``.
 
