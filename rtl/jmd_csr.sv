@@ -10,67 +10,73 @@
 module jmd_csr
   import jmd_pkg::*;
 #(
-    localparam int RING_IDX_W = 16,
-    localparam int LIMIT_W    = 4,
-    localparam int FAULT_W    = 4,
-    localparam int STATS      = 5,
-    localparam int STAT_W     = 32,
-    localparam int STAT_IDX_W = $clog2(STATS)
+    localparam int RING_IDX_W  = 16,
+    localparam int LIMIT_W     = 4,
+    localparam int FAULT_W     = 4,
+    localparam int STATS       = 5,
+    localparam int STAT_W      = 32,
+    localparam int STAT_IDX_W  = $clog2(STATS),
+    localparam int STRB_W      = AXIL_DW / 8,
+    localparam int RESP_W      = 2,
+    localparam int RING_SIZE_W = 4,
+    localparam int WEIGHT_W    = 5,
+    localparam int SHARE_W     = 8,
+    localparam int PAGES_W     = 8
 ) (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
     // AXI4-Lite
-    input  logic                        i_s_awvalid,
-    output logic                        o_s_awready,
-    input  logic       [   AXIL_AW-1:0] i_s_awaddr,
-    input  logic                        i_s_wvalid,
-    output logic                        o_s_wready,
-    input  logic       [   AXIL_DW-1:0] i_s_wdata,
-    input  logic       [           3:0] i_s_wstrb,
-    output logic                        o_s_bvalid,
-    input  logic                        i_s_bready,
-    output logic       [           1:0] o_s_bresp,
-    input  logic                        i_s_arvalid,
-    output logic                        o_s_arready,
-    input  logic       [   AXIL_AW-1:0] i_s_araddr,
-    output logic                        o_s_rvalid,
-    input  logic                        i_s_rready,
-    output logic       [   AXIL_DW-1:0] o_s_rdata,
-    output logic       [           1:0] o_s_rresp,
-    output logic                        o_irq,
+    input  logic                         i_s_awvalid,
+    output logic                         o_s_awready,
+    input  logic       [    AXIL_AW-1:0] i_s_awaddr,
+    input  logic                         i_s_wvalid,
+    output logic                         o_s_wready,
+    input  logic       [    AXIL_DW-1:0] i_s_wdata,
+    input  logic       [     STRB_W-1:0] i_s_wstrb,
+    output logic                         o_s_bvalid,
+    input  logic                         i_s_bready,
+    output logic       [     RESP_W-1:0] o_s_bresp,
+    input  logic                         i_s_arvalid,
+    output logic                         o_s_arready,
+    input  logic       [    AXIL_AW-1:0] i_s_araddr,
+    output logic                         o_s_rvalid,
+    input  logic                         i_s_rready,
+    output logic       [    AXIL_DW-1:0] o_s_rdata,
+    output logic       [     RESP_W-1:0] o_s_rresp,
+    output logic                         o_irq,
     // to jmd_jobq
-    output logic       [    AXI_AW-1:0] o_ring_base        [NUM_CTX],
-    output logic       [           3:0] o_ring_size        [NUM_CTX],
-    output logic       [RING_IDX_W-1:0] o_ring_prod        [NUM_CTX],
-    input  logic       [RING_IDX_W-1:0] i_ring_cons        [NUM_CTX],
-    output logic       [   LIMIT_W-1:0] o_axi_limit        [NUM_CTX],
-    output logic                        o_quiesce,
-    input  logic                        i_quiesced,
-    output mode_t                       o_cfg_active       [NUM_CTX],
-    output mode_t                       o_cfg_pending      [NUM_CTX],
-    output logic       [   NUM_CTX-1:0] o_cfg_pending_valid,
-    output logic       [RING_IDX_W-1:0] o_cfg_pending_idx  [NUM_CTX],
-    input  logic       [   NUM_CTX-1:0] i_cfg_apply,
+    output logic       [     AXI_AW-1:0] o_ring_base        [NUM_CTX],
+    output logic       [RING_SIZE_W-1:0] o_ring_size        [NUM_CTX],
+    output logic       [ RING_IDX_W-1:0] o_ring_prod        [NUM_CTX],
+    input  logic       [ RING_IDX_W-1:0] i_ring_cons        [NUM_CTX],
+    output logic       [    LIMIT_W-1:0] o_axi_limit        [NUM_CTX],
+    output logic                         o_quiesce,
+    input  logic                         i_quiesced,
+    output mode_t                        o_cfg_active       [NUM_CTX],
+    output mode_t                        o_cfg_pending      [NUM_CTX],
+    output logic       [    NUM_CTX-1:0] o_cfg_pending_valid,
+    output logic       [ RING_IDX_W-1:0] o_cfg_pending_idx  [NUM_CTX],
+    input  logic       [    NUM_CTX-1:0] i_cfg_apply,
     // shares and space
-    output logic       [           4:0] o_weight           [NUM_CTX],
-    output logic       [           7:0] o_rate             [NUM_CTX],
-    output logic       [           7:0] o_ceil             [NUM_CTX],
-    output logic       [           7:0] o_smp_ceil         [NUM_CTX],
-    output logic       [           7:0] o_egr_rsv          [NUM_CTX],
-    output logic       [           7:0] o_egr_ceil         [NUM_CTX],
+    output logic       [   WEIGHT_W-1:0] o_weight           [NUM_CTX],
+    output logic       [    SHARE_W-1:0] o_rate             [NUM_CTX],
+    output logic       [    SHARE_W-1:0] o_ceil             [NUM_CTX],
+    output logic       [    PAGES_W-1:0] o_smp_ceil         [NUM_CTX],
+    output logic       [    PAGES_W-1:0] o_egr_rsv          [NUM_CTX],
+    output logic       [    PAGES_W-1:0] o_egr_ceil         [NUM_CTX],
     // contexts
-    output logic       [   NUM_CTX-1:0] o_cmd_enable,
-    output logic       [   NUM_CTX-1:0] o_cmd_drain,
-    output logic       [   NUM_CTX-1:0] o_cmd_reset,
-    input  ctx_state_e                  i_ctx_state        [NUM_CTX],
-    input  logic       [   EPOCH_W-1:0] i_ctx_epoch        [NUM_CTX],
-    input  logic       [   NUM_CTX-1:0] i_ctx_flush,
-    input  logic       [   FAULT_W-1:0] i_fault_cause      [NUM_CTX],
-    input  logic       [   NUM_CTX-1:0] i_evt_fault,
-    input  logic       [   NUM_CTX-1:0] i_evt_reset_done,
-    input  logic       [   NUM_CTX-1:0] i_evt_drain_done,
-    input  logic       [    STAT_W-1:0] i_stat             [NUM_CTX][STATS],
-    output logic       [   NUM_CTX-1:0] o_stat_clr
+    output logic       [    NUM_CTX-1:0] o_cmd_enable,
+    output logic       [    NUM_CTX-1:0] o_cmd_drain,
+    output logic       [    NUM_CTX-1:0] o_cmd_reset,
+    input  ctx_state_e                   i_ctx_state        [NUM_CTX],
+    input  logic       [    EPOCH_W-1:0] i_ctx_epoch        [NUM_CTX],
+    input  logic       [    NUM_CTX-1:0] i_ctx_flush,
+    input  logic       [    FAULT_W-1:0] i_fault_cause      [NUM_CTX],
+    input  logic       [    NUM_CTX-1:0] i_evt_fault,
+    input  logic       [    NUM_CTX-1:0] i_evt_reset_done,
+    input  logic       [    NUM_CTX-1:0] i_evt_drain_done,
+    input  logic       [     STAT_W-1:0] i_stat             [NUM_CTX][STATS],
+    output logic       [    NUM_CTX-1:0] o_stat_clr
 );
 
   // Address map
@@ -126,20 +132,63 @@ module jmd_csr
   localparam int CMD_RESET = 2;
   localparam int RING_SIZE_MIN = 1;
   localparam int RING_SIZE_MAX = 12;
+  localparam int AXI_LIMIT_MIN = 1;
   localparam int AXI_LIMIT_MAX = AXI_TRACKERS;
+  localparam int WEIGHT_MIN = 1;
   localparam int WEIGHT_MAX = 16;
+  localparam int NR_MIN = 4;
+  localparam int NT_MIN = 2;
+  localparam int PAGE_WORDS_LOG2 = 4;
+  localparam int GROUP_WORDS_W = 8;
   localparam int SMP_SHARED_PAGES = SMP_PAGES - NUM_CTX * SMP_RSV_PAGES;
   localparam int EGR_RSV_DEFAULT = 3;
   localparam int EGR_SHARED_DEFAULT = EGR_PAGES - NUM_CTX * EGR_RSV_DEFAULT;
-  localparam int RSV_SUM_W = $clog2(NUM_CTX * 255 + 1) + 1;
-  localparam int BASE_LO_W = 28;
-  localparam int BASE_HI_W = AXI_AW - 32;
+  localparam int RSV_SUM_W = $clog2(NUM_CTX * ((1 << PAGES_W) - 1) + 1) + 1;
+
+  // Register fields, named as in sw/jmd_regs.h
+  localparam int CAPS_NUM_CTX_LSB = 0;
+  localparam int CAPS_NUM_CTX_W = 5;
+  localparam int CAPS_NR_MAX_LSB = 8;
+  localparam int CAPS_NR_MAX_W = 5;
+  localparam int CAPS_NT_MAX_LSB = 16;
+  localparam int CAPS_NT_MAX_W = 4;
+  localparam int CAPS_K_MAX_LSB = 24;
+  localparam int CAPS_K_MAX_W = 5;
+  localparam int CTRL_QUIESCE = 0;
+  localparam int STATUS_QUIESCED = 0;
+  localparam int POOLS_SMP_LSB = 0;
+  localparam int POOLS_EGR_LSB = 16;
+  localparam int CFG_NR_LSB = 0;
+  localparam int CFG_NT_LSB = 8;
+  localparam int CFG_MOD_LSB = 12;
+  localparam int CFG_K_LSB = 16;
+  localparam int CFG_LLR_SCALE_LSB = 24;
+  localparam int MOD_W = $bits(mod_e);
+  localparam int K_W = $bits(kmode_e);
+  localparam int CFG_COMMIT_COMMIT = 0;
+  localparam int CFG_STATUS_PENDING = 0;
+  localparam int CFG_STATUS_PENDING_IDX_LSB = 16;
+  localparam int RATE_COMMIT_LSB = 0;
+  localparam int RATE_CEIL_LSB = 16;
+  localparam int SMP_CEIL_PAGES_LSB = 0;
+  localparam int EGR_RSV_RESERVE_LSB = 0;
+  localparam int EGR_RSV_CEIL_LSB = 16;
+  localparam int RING_BASE_LO_ADDR_LSB = 4;
+  localparam int BASE_LO_W = AXIL_DW - RING_BASE_LO_ADDR_LSB;
+  localparam int BASE_HI_W = AXI_AW - AXIL_DW;
+  localparam int CTX_STATE_STATE_LSB = 0;
+  localparam int CTX_STATE_EPOCH_LSB = 8;
+  localparam int STATE_W = $bits(ctx_state_e);
+  localparam int STAT_CLR_CLEAR = 0;
 
   // Reset values
   localparam logic [NR_W-1:0] NR_RESET = 5'd4;
   localparam logic [NT_W-1:0] NT_RESET = 4'd2;
   localparam logic [LLR_SCALE_W-1:0] LLR_SCALE_RESET = 8'd16;
   localparam logic [CLAMP_W-1:0] CLAMP_RESET = 7'd127;
+  localparam logic [WEIGHT_W-1:0] WEIGHT_RESET = 5'd1;
+  localparam logic [RING_SIZE_W-1:0] RING_SIZE_RESET = 4'd4;
+  localparam logic [LIMIT_W-1:0] AXI_LIMIT_RESET = 4'd2;
   localparam mode_t MODE_RESET = '{
       nr: NR_RESET,
       nt: NT_RESET,
@@ -154,12 +203,12 @@ module jmd_csr
                                                   mod_e mod, kmode_e k,
                                                   logic [LLR_SCALE_W-1:0] llr_scale);
     logic [AXIL_DW-1:0] word;
-    word        = '0;
-    word[4:0]   = nr;
-    word[11:8]  = nt;
-    word[13:12] = mod;
-    word[17:16] = k;
-    word[31:24] = llr_scale;
+    word = '0;
+    word[CFG_NR_LSB+:NR_W] = nr;
+    word[CFG_NT_LSB+:NT_W] = nt;
+    word[CFG_MOD_LSB+:MOD_W] = mod;
+    word[CFG_K_LSB+:K_W] = k;
+    word[CFG_LLR_SCALE_LSB+:LLR_SCALE_W] = llr_scale;
     return word;
   endfunction
 
@@ -170,77 +219,80 @@ module jmd_csr
     logic nt_ok;
     logic mod_ok;
     logic k_ok;
-    nr_ok  = nr >= NR_W'(4) && nr <= NR_W'(NR_MAX);
-    nt_ok  = nt >= NT_W'(2) && nt <= NT_W'(NT_MAX) && NR_W'(nt) <= nr;
+    nr_ok  = nr >= NR_W'(NR_MIN) && nr <= NR_W'(NR_MAX);
+    nt_ok  = nt >= NT_W'(NT_MIN) && nt <= NT_W'(NT_MAX) && NR_W'(nt) <= nr;
     mod_ok = mod inside {MOD_QPSK, MOD_QAM16, MOD_QAM64};
     k_ok   = (k == K_4) || (k == K_8 && K_MAX >= 8) || (k == K_16 && K_MAX >= 16);
     return nr_ok && nt_ok && mod_ok && k_ok;
   endfunction
 
   // Egress reserve that places a 16-vector group at any alignment
-  function automatic logic [7:0] reserve_min(logic [NT_W-1:0] nt, mod_e mod);
-    logic [7:0] group_words;
+  function automatic logic [PAGES_W-1:0] reserve_min(logic [NT_W-1:0] nt, mod_e mod);
+    logic [GROUP_WORDS_W-1:0] group_words;
+    logic [GROUP_WORDS_W-1:0] pages;
     case (mod)
-      MOD_QPSK:  group_words = 8'(nt);
-      MOD_QAM16: group_words = 8'(nt) * 8'd2;
-      default:   group_words = 8'(nt) * 8'd3;
+      MOD_QPSK:  group_words = GROUP_WORDS_W'(nt);
+      MOD_QAM16: group_words = GROUP_WORDS_W'(nt) * GROUP_WORDS_W'(2);
+      default:   group_words = GROUP_WORDS_W'(nt) * GROUP_WORDS_W'(3);
     endcase
-    return ((group_words + 8'd15) >> 4) + 8'd1;
+    pages = (group_words + GROUP_WORDS_W'((1 << PAGE_WORDS_LOG2) - 1)) >> PAGE_WORDS_LOG2;
+    return PAGES_W'(pages) + PAGES_W'(1);
   endfunction
 
   // Handshake
-  logic                   wr_valid;
-  logic  [   AXIL_AW-1:0] wr_addr;
-  logic  [   AXIL_DW-1:0] wr_data;
-  logic  [   AXIL_AW-1:0] rd_addr;
-  logic  [   AXIL_DW-1:0] rd_data;
+  logic                    wr_valid;
+  logic  [    AXIL_AW-1:0] wr_addr;
+  logic  [    AXIL_DW-1:0] wr_data;
+  logic  [    AXIL_AW-1:0] rd_addr;
+  logic  [    AXIL_DW-1:0] rd_data;
 
   // Decode
-  logic                   wr_global;
-  logic                   wr_is_ctx;
-  logic  [     CTX_W-1:0] wr_ctx;
-  logic  [    WORD_W-1:0] wr_word;
-  logic  [   BLOCK_W-1:0] wr_block;
-  logic                   rd_global;
-  logic                   rd_is_ctx;
-  logic  [     CTX_W-1:0] rd_ctx;
-  logic  [    WORD_W-1:0] rd_word;
-  logic  [   BLOCK_W-1:0] rd_block;
+  logic                    wr_global;
+  logic                    wr_is_ctx;
+  logic  [      CTX_W-1:0] wr_ctx;
+  logic  [     WORD_W-1:0] wr_word;
+  logic  [    BLOCK_W-1:0] wr_block;
+  logic                    rd_global;
+  logic                    rd_is_ctx;
+  logic  [      CTX_W-1:0] rd_ctx;
+  logic  [     WORD_W-1:0] rd_word;
+  logic  [    BLOCK_W-1:0] rd_block;
 
   // Global registers
-  logic                   quiesce_r;
-  logic  [ RSV_SUM_W-1:0] rsv_sum_r;
-  logic  [ RSV_SUM_W-1:0] rsv_sum_new;
-  logic                   rsv_fits;
-  logic  [   NUM_CTX-1:0] rsv_take;
-  logic  [   NUM_CTX-1:0] irq_status;
-  logic                   irq_r;
+  logic                    quiesce_r;
+  logic  [  RSV_SUM_W-1:0] rsv_sum_r;
+  logic  [  RSV_SUM_W-1:0] rsv_sum_new;
+  logic  [    PAGES_W-1:0] wr_reserve;
+  logic                    rsv_fits;
+  logic  [    NUM_CTX-1:0] rsv_take;
+  logic  [    NUM_CTX-1:0] irq_status;
+  logic                    irq_r;
 
   // Context registers
-  mode_t                  shadow_r        [NUM_CTX];
-  mode_t                  active_r        [NUM_CTX];
-  mode_t                  pending_r       [NUM_CTX];
-  logic  [   NUM_CTX-1:0] pending_valid_r;
-  logic  [RING_IDX_W-1:0] pending_idx_r   [NUM_CTX];
-  logic  [           4:0] weight_r        [NUM_CTX];
-  logic  [           7:0] rate_r          [NUM_CTX];
-  logic  [           7:0] ceil_r          [NUM_CTX];
-  logic  [           7:0] smp_ceil_r      [NUM_CTX];
-  logic  [           7:0] egr_rsv_r       [NUM_CTX];
-  logic  [           7:0] egr_ceil_r      [NUM_CTX];
-  logic  [ BASE_LO_W-1:0] base_lo_r       [NUM_CTX];
-  logic  [ BASE_HI_W-1:0] base_hi_r       [NUM_CTX];
-  logic  [           3:0] ring_size_r     [NUM_CTX];
-  logic  [RING_IDX_W-1:0] ring_prod_r     [NUM_CTX];
-  logic  [   LIMIT_W-1:0] axi_limit_r     [NUM_CTX];
-  logic  [    EVENTS-1:0] event_r         [NUM_CTX];
-  logic  [    EVENTS-1:0] event_en_r      [NUM_CTX];
-  logic  [    EVENTS-1:0] event_nxt       [NUM_CTX];
-  logic  [    EVENTS-1:0] event_en_nxt    [NUM_CTX];
-  logic  [   NUM_CTX-1:0] done;
-  logic  [RING_IDX_W-1:0] ring_prod       [NUM_CTX];
-  logic  [RING_IDX_W-1:0] ring_cons       [NUM_CTX];
-  logic  [   NUM_CTX-1:0] pending_valid;
+  mode_t                   shadow_r        [NUM_CTX];
+  mode_t                   active_r        [NUM_CTX];
+  mode_t                   pending_r       [NUM_CTX];
+  logic  [    NUM_CTX-1:0] pending_valid_r;
+  logic  [ RING_IDX_W-1:0] pending_idx_r   [NUM_CTX];
+  logic  [   WEIGHT_W-1:0] weight_r        [NUM_CTX];
+  logic  [    SHARE_W-1:0] rate_r          [NUM_CTX];
+  logic  [    SHARE_W-1:0] ceil_r          [NUM_CTX];
+  logic  [    PAGES_W-1:0] smp_ceil_r      [NUM_CTX];
+  logic  [    PAGES_W-1:0] egr_rsv_r       [NUM_CTX];
+  logic  [    PAGES_W-1:0] egr_ceil_r      [NUM_CTX];
+  logic  [  BASE_LO_W-1:0] base_lo_r       [NUM_CTX];
+  logic  [  BASE_HI_W-1:0] base_hi_r       [NUM_CTX];
+  logic  [RING_SIZE_W-1:0] ring_size_r     [NUM_CTX];
+  logic  [ RING_IDX_W-1:0] ring_prod_r     [NUM_CTX];
+  logic  [    LIMIT_W-1:0] axi_limit_r     [NUM_CTX];
+  logic  [     EVENTS-1:0] event_r         [NUM_CTX];
+  logic  [     EVENTS-1:0] event_en_r      [NUM_CTX];
+  logic  [     EVENTS-1:0] event_nxt       [NUM_CTX];
+  logic  [     EVENTS-1:0] event_en_nxt    [NUM_CTX];
+  logic  [    NUM_CTX-1:0] done;
+  logic  [ RING_IDX_W-1:0] ring_prod       [NUM_CTX];
+  logic  [ RING_IDX_W-1:0] ring_cons       [NUM_CTX];
+  logic  [    NUM_CTX-1:0] pending_valid;
 
   jmd_csr_axil u_axil (
       .i_clk      (i_clk),
@@ -296,7 +348,7 @@ module jmd_csr
     if (!i_rst_n) begin
       quiesce_r <= 1'b0;
     end else if (wr_valid && wr_global && wr_addr[BLOCK_LSB:2] == G_CTRL) begin
-      quiesce_r <= wr_data[0];
+      quiesce_r <= wr_data[CTRL_QUIESCE];
     end
   end
 
@@ -305,7 +357,8 @@ module jmd_csr
   // Egress reserve pool
   // The sum of every context's reserve is kept in a register, so an EGR_RSV
   // write only needs the old and new value of its own context.
-  assign rsv_sum_new = rsv_sum_r - RSV_SUM_W'(egr_rsv_r[wr_ctx]) + RSV_SUM_W'(wr_data[7:0]);
+  assign wr_reserve = wr_data[EGR_RSV_RESERVE_LSB+:PAGES_W];
+  assign rsv_sum_new = rsv_sum_r - RSV_SUM_W'(egr_rsv_r[wr_ctx]) + RSV_SUM_W'(wr_reserve);
   assign rsv_fits = rsv_sum_new <= RSV_SUM_W'(EGR_PAGES);
 
   // Contexts
@@ -322,7 +375,7 @@ module jmd_csr
     logic                  commit_pend;
     logic                  commit_busy;
     logic                  commit_err;
-    logic [           7:0] rsv_min;
+    logic [   PAGES_W-1:0] rsv_min;
     logic                  rsv_write;
     logic                  rsv_err;
     logic [    EVENTS-1:0] event_set;
@@ -348,7 +401,7 @@ module jmd_csr
     // Commit
     // A commit in the cycle its pending configuration is applied is judged
     // against the state after that event.
-    assign commit = wr_reg[R_CFG_COMMIT] && wr_data[0];
+    assign commit = wr_reg[R_CFG_COMMIT] && wr_data[CFG_COMMIT_COMMIT];
     assign commit_ok = mode_in_range(
         shadow_r[c].nr, shadow_r[c].nt, shadow_r[c].mod, shadow_r[c].k
     ) && egr_rsv_r[c] >= reserve_min(
@@ -393,7 +446,7 @@ module jmd_csr
     // A pending configuration was checked against the reserve at its commit,
     // so the reserve must keep covering it until it comes into force.
     always_comb begin
-      logic [7:0] pending_min;
+      logic [PAGES_W-1:0] pending_min;
       rsv_min = reserve_min(active_r[c].nt, active_r[c].mod);
       pending_min = reserve_min(pending_r[c].nt, pending_r[c].mod);
       if (pending_valid[c] && pending_min > rsv_min) begin
@@ -402,7 +455,7 @@ module jmd_csr
     end
 
     assign rsv_write = wr_reg[R_EGR_RSV] && disabled;
-    assign rsv_take[c] = rsv_write && rsv_fits && wr_data[7:0] >= rsv_min;
+    assign rsv_take[c] = rsv_write && rsv_fits && wr_reserve >= rsv_min;
     assign rsv_err = rsv_write && !rsv_take[c];
 
     // Shadow configuration
@@ -412,11 +465,11 @@ module jmd_csr
         shadow_r[c] <= MODE_RESET;
       end else begin
         if (wr_reg[R_CFG]) begin
-          shadow_r[c].nr        <= wr_data[4:0];
-          shadow_r[c].nt        <= wr_data[11:8];
-          shadow_r[c].mod       <= mod_e'(wr_data[13:12]);
-          shadow_r[c].k         <= kmode_e'(wr_data[17:16]);
-          shadow_r[c].llr_scale <= wr_data[31:24];
+          shadow_r[c].nr        <= wr_data[CFG_NR_LSB+:NR_W];
+          shadow_r[c].nt        <= wr_data[CFG_NT_LSB+:NT_W];
+          shadow_r[c].mod       <= mod_e'(wr_data[CFG_MOD_LSB+:MOD_W]);
+          shadow_r[c].k         <= kmode_e'(wr_data[CFG_K_LSB+:K_W]);
+          shadow_r[c].llr_scale <= wr_data[CFG_LLR_SCALE_LSB+:LLR_SCALE_W];
         end
         if (wr_reg[R_CFG_CLAMP]) begin
           shadow_r[c].clamp <= wr_data[CLAMP_W-1:0];
@@ -429,7 +482,7 @@ module jmd_csr
     // are ignored like any other refused write.
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        weight_r[c]    <= 5'd1;
+        weight_r[c]    <= WEIGHT_RESET;
         rate_r[c]      <= '0;
         ceil_r[c]      <= '0;
         smp_ceil_r[c]  <= 8'(SMP_SHARED_PAGES / 2);
@@ -437,41 +490,43 @@ module jmd_csr
         egr_ceil_r[c]  <= 8'(EGR_SHARED_DEFAULT / 2);
         base_lo_r[c]   <= '0;
         base_hi_r[c]   <= '0;
-        ring_size_r[c] <= 4'd4;
+        ring_size_r[c] <= RING_SIZE_RESET;
         ring_prod_r[c] <= '0;
-        axi_limit_r[c] <= 4'd2;
+        axi_limit_r[c] <= AXI_LIMIT_RESET;
       end else begin
-        if (wr_reg[R_WEIGHT] && wr_data[4:0] != '0 && wr_data[4:0] <= 5'(WEIGHT_MAX)) begin
-          weight_r[c] <= wr_data[4:0];
+        if (wr_reg[R_WEIGHT] && wr_data[WEIGHT_W-1:0] >= WEIGHT_W'(WEIGHT_MIN) &&
+            wr_data[WEIGHT_W-1:0] <= WEIGHT_W'(WEIGHT_MAX)) begin
+          weight_r[c] <= wr_data[WEIGHT_W-1:0];
         end
         if (wr_reg[R_RATE]) begin
-          rate_r[c] <= wr_data[7:0];
-          ceil_r[c] <= wr_data[23:16];
+          rate_r[c] <= wr_data[RATE_COMMIT_LSB+:SHARE_W];
+          ceil_r[c] <= wr_data[RATE_CEIL_LSB+:SHARE_W];
         end
         if (wr_reg[R_SMP_CEIL] && disabled) begin
-          smp_ceil_r[c] <= wr_data[7:0];
+          smp_ceil_r[c] <= wr_data[SMP_CEIL_PAGES_LSB+:PAGES_W];
         end
         if (rsv_take[c]) begin
-          egr_rsv_r[c]  <= wr_data[7:0];
-          egr_ceil_r[c] <= wr_data[23:16];
+          egr_rsv_r[c]  <= wr_reserve;
+          egr_ceil_r[c] <= wr_data[EGR_RSV_CEIL_LSB+:PAGES_W];
         end
         if (wr_reg[R_RING_BASE_LO] && disabled) begin
-          base_lo_r[c] <= wr_data[31:4];
+          base_lo_r[c] <= wr_data[RING_BASE_LO_ADDR_LSB+:BASE_LO_W];
         end
         if (wr_reg[R_RING_BASE_HI] && disabled) begin
           base_hi_r[c] <= wr_data[BASE_HI_W-1:0];
         end
-        if (wr_reg[R_RING_SIZE] && disabled && wr_data[3:0] >= 4'(RING_SIZE_MIN) &&
-            wr_data[3:0] <= 4'(RING_SIZE_MAX)) begin
-          ring_size_r[c] <= wr_data[3:0];
+        if (wr_reg[R_RING_SIZE] && disabled && wr_data[RING_SIZE_W-1:0] >= RING_SIZE_W'(RING_SIZE_MIN)
+            && wr_data[RING_SIZE_W-1:0] <= RING_SIZE_W'(RING_SIZE_MAX)) begin
+          ring_size_r[c] <= wr_data[RING_SIZE_W-1:0];
         end
         if (wr_reg[R_RING_PROD]) begin
           ring_prod_r[c] <= wr_data[RING_IDX_W-1:0];
         end else if (done[c]) begin
           ring_prod_r[c] <= '0;
         end
-        if (wr_reg[R_AXI_LIMIT] && wr_data[3:0] != '0 && wr_data[3:0] <= 4'(AXI_LIMIT_MAX)) begin
-          axi_limit_r[c] <= wr_data[3:0];
+        if (wr_reg[R_AXI_LIMIT] && wr_data[LIMIT_W-1:0] >= LIMIT_W'(AXI_LIMIT_MIN) &&
+            wr_data[LIMIT_W-1:0] <= LIMIT_W'(AXI_LIMIT_MAX)) begin
+          axi_limit_r[c] <= wr_data[LIMIT_W-1:0];
         end
       end
     end
@@ -484,7 +539,7 @@ module jmd_csr
     assign o_cmd_enable[c] = wr_reg[R_CTX_CMD] && wr_data[CMD_ENABLE];
     assign o_cmd_drain[c] = wr_reg[R_CTX_CMD] && wr_data[CMD_DRAIN];
     assign o_cmd_reset[c] = wr_reg[R_CTX_CMD] && wr_data[CMD_RESET];
-    assign o_stat_clr[c] = wr_reg[R_STAT_CLR] && wr_data[0];
+    assign o_stat_clr[c] = wr_reg[R_STAT_CLR] && wr_data[STAT_CLR_CLEAR];
 
     // Events
     // A bit set by hardware in the cycle of a W1C write stays set.
@@ -511,7 +566,7 @@ module jmd_csr
     assign irq_status[c] = (event_r[c] & event_en_r[c]) != '0;
 
     // Outputs
-    assign o_ring_base[c] = {base_hi_r[c], base_lo_r[c], 4'h0};
+    assign o_ring_base[c] = {base_hi_r[c], base_lo_r[c], RING_BASE_LO_ADDR_LSB'(0)};
     assign o_ring_size[c] = ring_size_r[c];
     assign o_ring_prod[c] = ring_prod[c];
     assign o_axi_limit[c] = axi_limit_r[c];
@@ -556,21 +611,21 @@ module jmd_csr
     rd_data = '0;
     if (rd_global) begin
       case (rd_addr[BLOCK_LSB:2])
-        G_ID: rd_data = ID_VALUE;
+        G_ID:         rd_data = ID_VALUE;
         G_CAPS: begin
-          rd_data[4:0]   = 5'(NUM_CTX);
-          rd_data[12:8]  = 5'(NR_MAX);
-          rd_data[19:16] = 4'(NT_MAX);
-          rd_data[28:24] = 5'(K_MAX);
+          rd_data[CAPS_NUM_CTX_LSB+:CAPS_NUM_CTX_W] = CAPS_NUM_CTX_W'(NUM_CTX);
+          rd_data[CAPS_NR_MAX_LSB+:CAPS_NR_MAX_W]   = CAPS_NR_MAX_W'(NR_MAX);
+          rd_data[CAPS_NT_MAX_LSB+:CAPS_NT_MAX_W]   = CAPS_NT_MAX_W'(NT_MAX);
+          rd_data[CAPS_K_MAX_LSB+:CAPS_K_MAX_W]     = CAPS_K_MAX_W'(K_MAX);
         end
-        G_CTRL: rd_data[0] = quiesce_r;
-        G_STATUS: rd_data[0] = i_quiesced;
+        G_CTRL:       rd_data[CTRL_QUIESCE] = quiesce_r;
+        G_STATUS:     rd_data[STATUS_QUIESCED] = i_quiesced;
         G_IRQ_STATUS: rd_data[NUM_CTX-1:0] = irq_status;
         G_POOLS: begin
-          rd_data[7:0]   = 8'(SMP_SHARED_PAGES);
-          rd_data[23:16] = 8'(RSV_SUM_W'(EGR_PAGES) - rsv_sum_r);
+          rd_data[POOLS_SMP_LSB+:PAGES_W] = PAGES_W'(SMP_SHARED_PAGES);
+          rd_data[POOLS_EGR_LSB+:PAGES_W] = PAGES_W'(RSV_SUM_W'(EGR_PAGES) - rsv_sum_r);
         end
-        default: rd_data = '0;
+        default:      rd_data = '0;
       endcase
     end else if (rd_is_ctx) begin
       case (rd_word)
@@ -585,8 +640,8 @@ module jmd_csr
         R_CFG_CLAMP: rd_data[CLAMP_W-1:0] = shadow_r[rd_ctx].clamp;
         R_CFG_STATUS: begin
           if (pending_valid[rd_ctx]) begin
-            rd_data[0]     = 1'b1;
-            rd_data[31:16] = pending_idx_r[rd_ctx];
+            rd_data[CFG_STATUS_PENDING] = 1'b1;
+            rd_data[CFG_STATUS_PENDING_IDX_LSB+:RING_IDX_W] = pending_idx_r[rd_ctx];
           end
         end
         R_CFG_ACTIVE:
@@ -598,25 +653,25 @@ module jmd_csr
           active_r[rd_ctx].llr_scale
         );
         R_CFG_ACT_CLMP: rd_data[CLAMP_W-1:0] = active_r[rd_ctx].clamp;
-        R_WEIGHT: rd_data[4:0] = weight_r[rd_ctx];
+        R_WEIGHT: rd_data[WEIGHT_W-1:0] = weight_r[rd_ctx];
         R_RATE: begin
-          rd_data[7:0]   = rate_r[rd_ctx];
-          rd_data[23:16] = ceil_r[rd_ctx];
+          rd_data[RATE_COMMIT_LSB+:SHARE_W] = rate_r[rd_ctx];
+          rd_data[RATE_CEIL_LSB+:SHARE_W]   = ceil_r[rd_ctx];
         end
-        R_SMP_CEIL: rd_data[7:0] = smp_ceil_r[rd_ctx];
+        R_SMP_CEIL: rd_data[SMP_CEIL_PAGES_LSB+:PAGES_W] = smp_ceil_r[rd_ctx];
         R_EGR_RSV: begin
-          rd_data[7:0]   = egr_rsv_r[rd_ctx];
-          rd_data[23:16] = egr_ceil_r[rd_ctx];
+          rd_data[EGR_RSV_RESERVE_LSB+:PAGES_W] = egr_rsv_r[rd_ctx];
+          rd_data[EGR_RSV_CEIL_LSB+:PAGES_W]    = egr_ceil_r[rd_ctx];
         end
-        R_RING_BASE_LO: rd_data[31:4] = base_lo_r[rd_ctx];
+        R_RING_BASE_LO: rd_data[RING_BASE_LO_ADDR_LSB+:BASE_LO_W] = base_lo_r[rd_ctx];
         R_RING_BASE_HI: rd_data[BASE_HI_W-1:0] = base_hi_r[rd_ctx];
-        R_RING_SIZE: rd_data[3:0] = ring_size_r[rd_ctx];
+        R_RING_SIZE: rd_data[RING_SIZE_W-1:0] = ring_size_r[rd_ctx];
         R_RING_PROD: rd_data[RING_IDX_W-1:0] = ring_prod[rd_ctx];
         R_RING_CONS: rd_data[RING_IDX_W-1:0] = ring_cons[rd_ctx];
         R_AXI_LIMIT: rd_data[LIMIT_W-1:0] = axi_limit_r[rd_ctx];
         R_CTX_STATE: begin
-          rd_data[2:0]  = i_ctx_state[rd_ctx];
-          rd_data[11:8] = i_ctx_epoch[rd_ctx];
+          rd_data[CTX_STATE_STATE_LSB+:STATE_W] = i_ctx_state[rd_ctx];
+          rd_data[CTX_STATE_EPOCH_LSB+:EPOCH_W] = i_ctx_epoch[rd_ctx];
         end
         R_FAULT: rd_data[FAULT_W-1:0] = i_fault_cause[rd_ctx];
         R_EVENT: rd_data[EVENTS-1:0] = event_r[rd_ctx];
@@ -631,40 +686,43 @@ module jmd_csr
   end
 
 `ifndef SYNTHESIS
-  // The reserve sum register matches the reserves
-  always_ff @(posedge i_clk) begin
-    if (i_rst_n) begin
-      automatic int sum = 0;
-      for (int c = 0; c < NUM_CTX; c++) begin
-        sum += int'(egr_rsv_r[c]);
-      end
-      a_rsv_sum : assert (sum == int'(rsv_sum_r) && sum <= EGR_PAGES);
+  int rsv_sum_check;
+
+  always_comb begin
+    rsv_sum_check = 0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      rsv_sum_check += int'(egr_rsv_r[c]);
     end
   end
 
+  // The reserve sum register matches the reserves
+  a_rsv_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rsv_sum_check == int'(rsv_sum_r) && rsv_sum_check <= EGR_PAGES);
   a_one_reserve_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(rsv_take));
   a_irq_follows_status :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == (irq_status != '0));
 
   // Only checked configurations come into force, and the reserve covers them
-  always_ff @(posedge i_clk) begin
-    if (i_rst_n) begin
-      for (int c = 0; c < NUM_CTX; c++) begin
-        a_reserve_covers_active :
-        assert (egr_rsv_r[c] >= reserve_min(active_r[c].nt, active_r[c].mod));
-        a_reserve_covers_pending :
-        assert (!pending_valid[c] || egr_rsv_r[c] >= reserve_min(
-            pending_r[c].nt, pending_r[c].mod
-        ));
-        a_active_valid :
-        assert (mode_in_range(active_r[c].nr, active_r[c].nt, active_r[c].mod, active_r[c].k));
-        a_pending_valid :
-        assert (!pending_valid[c] || mode_in_range(
-            pending_r[c].nr, pending_r[c].nt, pending_r[c].mod, pending_r[c].k
-        ));
-      end
-    end
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_check
+    a_reserve_covers_active :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) egr_rsv_r[c] >= reserve_min(
+        active_r[c].nt, active_r[c].mod
+    ));
+    a_reserve_covers_pending :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        pending_valid[c] |-> egr_rsv_r[c] >= reserve_min(
+        pending_r[c].nt, pending_r[c].mod
+    ));
+    a_active_valid :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) mode_in_range(
+        active_r[c].nr, active_r[c].nt, active_r[c].mod, active_r[c].k
+    ));
+    a_pending_valid :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_valid[c] |-> mode_in_range(
+        pending_r[c].nr, pending_r[c].nt, pending_r[c].mod, pending_r[c].k
+    ));
   end
 `endif
 
