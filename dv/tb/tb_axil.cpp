@@ -23,12 +23,13 @@ void AxiLite::post_read(uint32_t addr, ReadDone done) {
   ops_.push_back(std::move(op));
 }
 
-void AxiLite::post_pair(uint32_t waddr, uint32_t wdata, uint32_t raddr, ReadDone done) {
+void AxiLite::post_pair(uint32_t waddr, uint32_t wdata, uint32_t raddr, ReadDone done, int read_lag) {
   Op op;
   op.write = op.read = true;
   op.waddr = waddr;
   op.wdata = wdata;
   op.raddr = raddr;
+  op.read_lag = read_lag;
   op.read_done = std::move(done);
   ops_.push_back(std::move(op));
 }
@@ -68,6 +69,7 @@ void AxiLite::start() {
   w_delay_ = skew && env_.chance(0.3) ? env_.uniform(1, 3) : 0;
   b_delay_ = jitter && env_.chance(0.3) ? env_.uniform(1, 3) : 0;
   r_delay_ = jitter && env_.chance(0.3) ? env_.uniform(1, 3) : 0;
+  ar_lag_ = op_.read_lag;
 }
 
 void AxiLite::drive(Ports &p) {
@@ -78,7 +80,7 @@ void AxiLite::drive(Ports &p) {
   p.s_wdata = op_.wdata;
   p.s_wstrb = op_.strb;
   p.s_bready = busy_ && b_ && !aw_ && !w_ && b_delay_ == 0;
-  p.s_arvalid = busy_ && ar_;
+  p.s_arvalid = busy_ && ar_ && ar_lag_ == 0;
   p.s_araddr = op_.raddr;
   p.s_rready = busy_ && r_ && !ar_ && r_delay_ == 0;
 }
@@ -117,6 +119,7 @@ void AxiLite::sample(const Ports &p) {
   if (w_delay_ > 0) w_delay_--;
   if (!aw_ && !w_ && b_delay_ > 0) b_delay_--;
   if (!ar_ && r_delay_ > 0) r_delay_--;
+  if (!aw_ && !w_ && ar_lag_ > 0) ar_lag_--;
 
   if (env_.cycle() - started_ > 2000)
     env_.fail("register access " + hex(op_.write ? op_.waddr : op_.raddr) +

@@ -18,8 +18,9 @@ class AxiLite : public Agent {
   void post_write(uint32_t addr, uint32_t data, uint32_t strb = 0xF,
                   std::function<void()> done = nullptr);
   void post_read(uint32_t addr, ReadDone done);
-  // A write and a read offered in the same cycle; done gets the read data
-  void post_pair(uint32_t waddr, uint32_t wdata, uint32_t raddr, ReadDone done);
+  // A write and a read offered in the same cycle, or the read read_lag cycles
+  // after both write channels were accepted; done gets the read data
+  void post_pair(uint32_t waddr, uint32_t wdata, uint32_t raddr, ReadDone done, int read_lag = 0);
 
   // Blocking accesses: step the simulation until done
   void write(uint32_t addr, uint32_t data, uint32_t strb = 0xF);
@@ -46,6 +47,7 @@ class AxiLite : public Agent {
     uint32_t wdata = 0;
     uint32_t strb = 0xF;
     uint32_t raddr = 0;
+    int read_lag = 0;
     std::function<void()> write_done;
     ReadDone read_done;
   };
@@ -59,7 +61,7 @@ class AxiLite : public Agent {
   long started_ = 0;
   // Remaining work of the current access
   bool aw_ = false, w_ = false, b_ = false, ar_ = false, r_ = false;
-  int aw_delay_ = 0, w_delay_ = 0, b_delay_ = 0, r_delay_ = 0;
+  int aw_delay_ = 0, w_delay_ = 0, b_delay_ = 0, r_delay_ = 0, ar_lag_ = 0;
   bool rdata_taken_ = false;
   uint32_t rdata_ = 0;
 };
