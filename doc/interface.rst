@@ -410,17 +410,18 @@ moves RUNNING to DRAINING. The drain completes when every block whose QR was
 started has left the LLR stream. ``RESET`` moves any state to RESETTING and
 increments the epoch, so work in flight is discarded. A reset completes when
 nothing of the context remains in the AXI trackers, the QR engine or the
-pipeline. At the completion of a drain or a reset the block frees the
-context's sample and egress space, sends a sample-credit clear and an LLR
-abort, sets ``RING_PROD`` and ``RING_CONS`` to 0, clears FAULT and any pending
-configuration, and returns the context to DISABLED with ``EVENT.DRAIN_DONE`` or
-``EVENT.RESET_DONE``. Configuration in force, shares, reserves and statistics
-are kept. A command that does not apply to the state in the cycle its write
-is performed is ignored. That is the state a read accepted together with the
-write returns. For example, ``ENABLE`` written while a reset is in its last
-RESETTING cycle is ignored, even though the context is DISABLED one cycle
-later. A ``DRAIN`` that applies still gives way to a fault raised in that cycle
-or the next one.
+pipeline. At the completion of a drain or a reset the block first frees the
+context's sample and egress space and sends a sample-credit clear and an LLR
+abort. Once those have been sent, a few cycles later, it returns the context to
+DISABLED with ``EVENT.DRAIN_DONE`` or ``EVENT.RESET_DONE``. From the first
+cycle in which ``CTX_STATE`` shows DISABLED, ``RING_PROD`` and ``RING_CONS``
+read 0 and FAULT and any pending configuration are cleared. Configuration in
+force, shares, reserves and statistics are kept. A command that does not apply
+to the state in the cycle its write is performed is ignored. That is the state
+a read accepted together with the write returns. For example, ``ENABLE``
+written while a reset is in its last RESETTING cycle is ignored, even though
+the context is DISABLED one cycle later. A ``DRAIN`` that applies still gives
+way to a fault raised in that cycle or the next one.
 
 A fault moves RUNNING or DRAINING to FAULTED, sets the cause in ``FAULT`` and
 sets ``EVENT.FAULT``. Only that context stops.
