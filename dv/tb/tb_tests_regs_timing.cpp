@@ -230,7 +230,7 @@ void test_regs_timing_reset(Harness &h) {
   const uint32_t offsets[] = {reg::kFault, reg::kRingProd, reg::kRingCons, reg::kCfgStatus, reg::kCtxState};
   const char *names[] = {"FAULT", "RING_PROD", "RING_CONS", "CFG_STATUS", "CTX_STATE"};
   constexpr int kRegs = 5;
-  constexpr int kRounds = 16;
+  constexpr int kRounds = 24;
   constexpr uint32_t kProd = 5;
   int in_window[kRegs] = {};
   int writes_in_window = 0;
@@ -279,7 +279,9 @@ void test_regs_timing_reset(Harness &h) {
     if (!reset || reset->data != reg::kCmdReset) h.env.fail("the CTX_CMD RESET write was not seen at the ports");
     const long reset_cycle = reset->cycle;
     // Paired accesses in the first half of the rounds, writes and reads in
-    // turn in the second, so that the accesses fall on different cycles
+    // turn in the second, each round started a little later, so that the
+    // accesses fall on different cycles
+    h.env.run(round % 4);
     const int lag = round % 3;
     const bool paired = round < kRounds / 2;
     int after = 0;
@@ -362,6 +364,9 @@ void test_regs_timing_reset(Harness &h) {
       h.env.fail(std::string("no read of ") + names[j] + " between the flush and DISABLED in " +
                  std::to_string(kRounds) + " rounds");
   if (writes_in_window == 0) h.env.fail("no RING_PROD write between the flush and DISABLED");
+  if (reads_first_disabled == 0 || writes_last_resetting == 0 || writes_first_disabled == 0)
+    h.env.fail("no read in the first DISABLED cycle or no RING_PROD write in the last RESETTING or the first "
+               "DISABLED cycle in " + std::to_string(kRounds) + " rounds");
 }
 
 TestRegistration reg_clear("regs_timing_clear", test_regs_timing_clear);
