@@ -1,7 +1,15 @@
 # 400 MHz core clock, ASAP7 units (ps)
 
 set clk_period 2500
-create_clock -name core_clock -period $clk_period [get_ports i_clk]
+set clock_port [get_ports -quiet i_clk]
+
+# A part without a clock port (jmd_sqrd_wb) is timed against a virtual clock,
+# as if the flip-flops of its parent stood at its ports.
+if { [llength $clock_port] > 0 } {
+  create_clock -name core_clock -period $clk_period $clock_port
+} else {
+  create_clock -name core_clock -period $clk_period
+}
 
 # Port budgets
 # A unit port faces a flip-flop in the neighbouring unit, or a RAM macro for
@@ -25,7 +33,6 @@ foreach store {qh row soft} {
   }
 }
 
-set clock_port [get_ports i_clk]
 set data_inputs [delete_from_list [all_inputs] $clock_port]
 set macro_input_ports [get_ports -quiet $macro_inputs]
 set macro_output_ports [get_ports -quiet $macro_outputs]
@@ -37,14 +44,14 @@ set flop_output_ports [delete_from_list [all_outputs] $macro_output_ports]
 # the ideal clock every input would see the whole insertion delay (about
 # 250 ps) as a hold violation and fill the block with hold buffers. Before the
 # clock tree is built this is the ideal clock.
-set reference_pin {}
+set reference {}
 foreach pin [all_registers -clock_pins] {
   if { [string match DFF* [get_property [get_cells -of_objects $pin] ref_name]] } {
-    set reference_pin $pin
+    set reference [list -reference_pin $pin]
     break
   }
 }
-if { $reference_pin eq {} } {
+if { $reference eq {} && [llength $clock_port] > 0 } {
   error "no flip-flop to reference the port delays to"
 }
 
@@ -53,8 +60,7 @@ proc port_delay { command budget ports } {
     return
   }
   foreach bound {max min} {
-    $command -$bound [dict get $budget $bound] -clock core_clock \
-      -reference_pin $::reference_pin $ports
+    $command -$bound [dict get $budget $bound] -clock core_clock {*}$::reference $ports
   }
 }
 
