@@ -12,25 +12,31 @@ export SYN_CORES
 # has the widest interference sum and the longest path.
 SYN_UNITS := jmd_csr jmd_ctx jmd_jobq jmd_sqrd jmd_chst jmd_sched jmd_ingress jmd_rot \
 	jmd_level jmd_soft jmd_egress
-SYN_PARTS := jmd_rsqrt jmd_sqrd_scalar jmd_sqrd_ctrl jmd_sqrd_lane jmd_sqrd_dp jmd_sqrd_wb \
-	jmd_lvl jmd_bmrg jmd_cmul jmd_page_pool jmd_egress_pack jmd_egress_out jmd_chst_bank
+SYN_PARTS := jmd_rsqrt jmd_sqrd_scalar jmd_sqrd_ctrl jmd_sqrd_lane jmd_sqrd_tree jmd_sqrd_dp \
+	jmd_sqrd_wb jmd_lvl jmd_bmrg jmd_cmul jmd_page_pool jmd_egress_pack jmd_egress_out \
+	jmd_chst_bank
 SYN_PARAMS_full_jmd_level := STAGE 15
 SYN_PARAMS_full_jmd_lvl := STAGE 15
 SYN_PARAMS_full_jmd_bmrg := STAGE 15
 SYN_PARAMS_reduced_jmd_level := STAGE 7
 SYN_PARAMS_reduced_jmd_lvl := STAGE 7
 SYN_PARAMS_reduced_jmd_bmrg := STAGE 7
+SYN_PARAMS_full_jmd_sqrd_tree := N 8 W 42
+SYN_PARAMS_reduced_jmd_sqrd_tree := N 4 W 42
+SYN_PARAMS_reduced_jmd_page_pool := PAGES 64 OWNERS 4 FREE_PORTS 1
 SYN_PARAMS_full_jmd_cmul := A_W 16 B_W 16 CONJ_A 0 PIPE 2
 SYN_PARAMS_reduced_jmd_cmul := $(SYN_PARAMS_full_jmd_cmul)
 
 # Units and parts laid out from the reduced build. A unit of more than 40,000
 # cells in the reduced build is laid out as its submodules instead: jmd_egress
 # (about 47,000 cells), jmd_chst (44,000), jmd_level (64,000), jmd_rot (73,000)
-# and jmd_sqrd (91,000). Their own top-level logic and the stores of jmd_chst
-# are not laid out.
+# and jmd_sqrd (91,000). jmd_sqrd_dp (75,000) is in turn laid out as its lane
+# and adder tree. The logic these units and jmd_sqrd_dp hold around their
+# submodules, the stores of jmd_chst among it, is not laid out. jmd_page_pool
+# takes the sizes of its instance in jmd_egress.
 SYN_PNR_UNITS ?= jmd_ctx jmd_csr jmd_sched jmd_soft jmd_jobq jmd_ingress jmd_chst_bank \
 	jmd_page_pool jmd_egress_pack jmd_egress_out jmd_cmul jmd_lvl jmd_bmrg jmd_rsqrt \
-	jmd_sqrd_scalar jmd_sqrd_ctrl jmd_sqrd_lane jmd_sqrd_wb
+	jmd_sqrd_scalar jmd_sqrd_ctrl jmd_sqrd_lane jmd_sqrd_tree jmd_sqrd_wb
 
 .PHONY: synth synth-report syn-stage pnr pnr-report gate-reset gate-reset-top
 
