@@ -29,12 +29,13 @@ SYN_PARAMS_reduced_jmd_cmul := $(SYN_PARAMS_full_jmd_cmul)
 
 # Units and parts laid out from the reduced build. A unit of more than 40,000
 # cells in the reduced build is laid out as its submodules instead: jmd_egress
-# (about 47,000 cells), jmd_chst (44,000), jmd_level (64,000), jmd_rot (73,000)
-# and jmd_sqrd (91,000). jmd_sqrd_dp (75,000) is in turn laid out as its lane
-# and adder tree. The logic these units and jmd_sqrd_dp hold around their
-# submodules, the stores of jmd_chst among it, is not laid out. jmd_page_pool
-# takes the sizes of its instance in jmd_egress.
-SYN_PNR_UNITS ?= jmd_ctx jmd_csr jmd_sched jmd_soft jmd_jobq jmd_ingress jmd_chst_bank \
+# (about 47,000 cells), jmd_level (64,000), jmd_rot (73,000) and jmd_sqrd
+# (91,000). jmd_sqrd_dp (75,000) is in turn laid out as its lane and adder
+# tree. The logic these units and jmd_sqrd_dp hold around their submodules is
+# not laid out. jmd_chst (44,000) is laid out whole, because its stores are
+# nearly all of it. jmd_page_pool takes the sizes of its instance in
+# jmd_egress.
+SYN_PNR_UNITS ?= jmd_ctx jmd_csr jmd_sched jmd_soft jmd_jobq jmd_ingress jmd_chst \
 	jmd_page_pool jmd_egress_pack jmd_egress_out jmd_cmul jmd_lvl jmd_bmrg jmd_rsqrt \
 	jmd_sqrd_scalar jmd_sqrd_ctrl jmd_sqrd_lane jmd_sqrd_tree jmd_sqrd_wb
 
