@@ -33,6 +33,11 @@ test-top-reduced: $(TOP_TESTS_REDUCED:%=test-top-reduced-%)
 TB_COVER_FILES := dv/coverage/cover_points.sv dv/coverage/coverage.vlt
 TB_VFLAGS_full := --coverage-line --coverage-user $(TB_COVER_FILES)
 TB_VFLAGS_reduced :=
+
+# Both builds carry the latency monitor, which reports every group's issue to
+# last LLR beat latency to the harness (dv/tb/tb_latency.cpp)
+TB_MONITOR_FILES := $(TB_DIR)/tb_latency_monitor.sv
+
 TB_EXTRA_full := dv/coverage/coverage_write.cpp
 TB_EXTRA_reduced :=
 TB_COVERAGE_full := 1
@@ -52,12 +57,14 @@ TB_CXXFLAGS := -std=gnu++17 -O1 -faligned-new -I$(TB_DIR) -Idv/model \
 # is removed and the build fails.
 TB_SPLIT_FLAGS := --output-split-cfuncs 2000 --output-groups 8
 
-$(BUILDS:%=$(BUILD)/tb_%/model/libVjmd_top.a): $(BUILD)/tb_%/model/libVjmd_top.a: $(TB_RTL) $(TB_COVER_FILES)
+$(BUILDS:%=$(BUILD)/tb_%/model/libVjmd_top.a): $(BUILD)/tb_%/model/libVjmd_top.a: $(TB_RTL) $(TB_COVER_FILES) \
+		$(TB_MONITOR_FILES)
 	@$(call require,verilator)
 	@$(call require_file,$(FILELIST_$*))
 	mkdir -p $(@D)
-	sha256sum $(TB_RTL) $(TB_COVER_FILES) > $(@D)/sources.sha256
-	verilator --cc $(VERILATOR_SIM_FLAGS) $(TB_SPLIT_FLAGS) -f $(FILELIST_$*) $(TB_VFLAGS_$*) --top-module $(TOP) \
+	sha256sum $(TB_RTL) $(TB_COVER_FILES) $(TB_MONITOR_FILES) > $(@D)/sources.sha256
+	verilator --cc $(VERILATOR_SIM_FLAGS) $(TB_SPLIT_FLAGS) -f $(FILELIST_$*) $(TB_VFLAGS_$*) $(TB_MONITOR_FILES) \
+		--top-module $(TOP) \
 		--Mdir $(@D) > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 	$(MAKE) -C $(@D) -f V$(TOP).mk OPT_FAST=-O1 OPT_SLOW=-O0 >> $(@D)/build.log 2>&1 \
 		|| { tail -n 40 $(@D)/build.log; exit 1; }

@@ -7,6 +7,7 @@
 
 #include "Vjmd_top.h"
 #include "tb_harness.h"
+#include "tb_latency.h"
 #include "tb_tests.h"
 #include "verilated.h"
 
@@ -148,6 +149,9 @@ int main(int argc, char **argv) {
     it->second(h);
     const double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - wall).count();
     std::printf("info: %ld cycles in %.1f s\n", h.env.cycle(), seconds);
+    const tb::LatencyLog &log = tb::latency_log();
+    std::printf("info: latency monitor: %ld groups measured, %ld aborts, %ld open groups discarded\n", log.measured,
+                log.aborts, log.discarded);
     if (device.errors()) {
       std::printf("FAIL test=%s seed=%llu: %d errors reported by the RTL\n", test.c_str(),
                   (unsigned long long)seed, device.errors());
