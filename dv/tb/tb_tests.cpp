@@ -6,6 +6,8 @@
 #include <cstdio>
 #include <cstdlib>
 
+#include "tb_latency.h"
+
 namespace tb {
 
 using jmd::Mode;
@@ -364,11 +366,33 @@ GroupTimes latency_group(Harness &h, int len, long &qr_done) {
   return t;
 }
 
+// Latency from group issue to last LLR beat that the monitor measured for
+// the one group of context 0 since record index first. The group was issued
+// after its last sample beat, so the figure cannot exceed the port bound.
+long monitor_group(Harness &h, size_t first, long upper) {
+  const LatencyLog &log = latency_log();
+  long found = 0, cycles = -1;
+  for (size_t i = first; i < log.groups.size(); i++) {
+    if (log.groups[i].ctx != 0) continue;
+    found++;
+    cycles = log.groups[i].cycles;
+  }
+  if (found != 1)
+    h.env.fail("ctx=0: the latency monitor measured " + std::to_string(found) + " groups for a one-group block");
+  if (cycles > upper)
+    h.env.fail("ctx=0: the latency monitor measured " + std::to_string(cycles) + " cycles from group issue, above the " +
+               std::to_string(upper) + " cycles from the group's last sample beat");
+  return cycles;
+}
+
 // Run as iso_latency_loaded, the test goes on to measure under load, where the
-// bound from the last sample beat also holds the wait for another context's group
+// bound from the last sample beat also holds the wait for another context's
+// group. The target is decided from the monitor's figures.
 void test_latency(Harness &h) {
   const bool loaded = h.env.test() == "iso_latency_loaded";
   h.start();
+  LatencyLog &log = latency_log();
+  log.record();
   h.memory.latency_min = 10;
   h.memory.latency_max = 30;
   h.dec.window[0] = 4096;
@@ -378,71 +402,106 @@ void test_latency(Harness &h) {
   bool ok = true;
   long qr_done = 0;
   for (int len : {16, 16, 1, 8}) {
+    const size_t first = log.groups.size();
     const GroupTimes t = latency_group(h, len, qr_done);
-    h.wait_done(20000);
     const long latency = t.last_out - t.last_in;
+    const long issued = monitor_group(h, first, latency);
+    h.wait_done(20000);
     std::printf("latency: Nr %d Nt %d QPSK K %d, %d-vector group: %ld cycles from the group's last sample "
-                "beat accepted to its last LLR beat accepted\n",
-                m.nr, m.nt, m.k, len, latency);
+                "beat accepted to its last LLR beat accepted, %ld from group issue (monitor)\n",
+                m.nr, m.nt, m.k, len, latency, issued);
     if (len == 16 && latency > 400) ok = false;
   }
 
   // Most LLR beats per group, first alone
   const Mode worst = make_mode(h.build.nr_max, h.build.nt_max, 2, h.build.k_max);
   if (h.commit(0, worst)) h.env.fail("ctx=0: valid commit rejected");
-  long worst_alone = 0;
+  long worst_alone = 0, worst_alone_issued = 0;
   for (int k = 0; k < 4; k++) {
+    const size_t first = log.groups.size();
     const GroupTimes t = latency_group(h, 16, qr_done);
     worst_alone = std::max(worst_alone, t.last_out - t.last_in);
+    worst_alone_issued = std::max(worst_alone_issued, monitor_group(h, first, t.last_out - t.last_in));
   }
   h.wait_done(20000);
   std::printf("latency: %s alone, 16-vector group: %ld cycles at most from the group's last sample beat accepted "
-              "to its last LLR beat accepted, over 4 groups\n",
-              mode_text(worst).c_str(), worst_alone);
+              "to its last LLR beat accepted, %ld from group issue (monitor), over 4 groups\n",
+              mode_text(worst).c_str(), worst_alone, worst_alone_issued);
   if (worst_alone > 400) ok = false;
+  std::printf("latency: monitor, alone: at most %ld cycles from group issue to its last LLR beat over %ld groups "
+              "at K 16\n",
+              log.worst(16), log.count(16));
+  const long alone_groups = 8;
+  if (log.count(h.build.k_max, 0) != alone_groups)
+    h.env.fail("ctx=0: the latency monitor measured " + std::to_string(log.count(h.build.k_max, 0)) + " of the " +
+               std::to_string(alone_groups) + " groups sent alone");
   if (!loaded) {
     h.finish_clean({0});
     if (!ok) h.env.fail("a 16-vector group alone took more than 400 cycles from its last sample beat");
+    if (log.count(16) == 0) h.env.fail("the latency monitor measured no group at K 16");
+    if (log.worst(16) > 400)
+      h.env.fail("a group at K 16 took " + std::to_string(log.worst(16)) +
+                 " cycles from group issue to its last LLR beat (monitor), above 400");
     return;
   }
 
   // Then with every other context loading the pipeline. Context 0 has a
   // committed share, so its group goes at the first pick after any group
   // of another context that is being issued, and that wait is part of what
-  // is measured from the last sample beat.
+  // is measured from the last sample beat but not from issue.
+  const size_t loaded_first = log.groups.size();
   h.regs.write(reg::ctx(0, reg::kRate), 128);
   std::vector<int> ctxs = {0};
+  const int blocks = 5, block_len = 200;
   for (int c = 1; c < h.num_ctx; c++) {
     h.setup(c, setup_of(worst));
     ctxs.push_back(c);
-    for (int k = 0; k < 5; k++) h.send(c, 200, random_channel(h, 5, 20));
+    for (int k = 0; k < blocks; k++) h.send(c, block_len, random_channel(h, 5, 20));
   }
   // Cycles from issue to the egress write, fixed by the pipeline
   const int stage = h.build.num_ctx == 16 ? 16 : 15;
   const long fixed = 4 + 8 + long(h.build.levels()) * stage + 8;
-  long worst_upper = 0, worst_lower = 0;
+  long worst_upper = 0, worst_lower = 0, worst_issued = 0;
   h.env.wait_until([&] { return h.sb.blocks_done[1] >= 1; }, 100000, "the other contexts to start");
   for (int k = 0; k < 8; k++) {
+    const size_t first = log.groups.size();
     const GroupTimes t = latency_group(h, 16, qr_done);
     int backlogged = 0;
     for (int c = 1; c < h.num_ctx; c++) backlogged += h.chan.queued(c) > 0 || h.sb.pending(c) > 1;
     const long upper = t.last_out - t.last_in;
     const long lower = t.last_out - t.first_out + fixed;
+    const long issued = monitor_group(h, first, upper);
     worst_upper = std::max(worst_upper, upper);
     worst_lower = std::max(worst_lower, lower);
-    std::printf("latency: %s, 16-vector group with %d of %d other contexts backlogged: at most %ld cycles from "
-                "group issue to its last LLR beat (measured from its last sample beat), at least %ld (from its "
-                "first LLR beat and the %ld-cycle fixed pipeline latency)\n",
-                mode_text(worst).c_str(), backlogged, h.num_ctx - 1, upper, lower, fixed);
+    worst_issued = std::max(worst_issued, issued);
+    std::printf("latency: %s, 16-vector group with %d of %d other contexts backlogged: %ld cycles from group "
+                "issue to its last LLR beat (monitor), at most %ld (measured from its last sample beat), at least "
+                "%ld (from its first LLR beat and the %ld-cycle fixed pipeline latency)\n",
+                mode_text(worst).c_str(), backlogged, h.num_ctx - 1, issued, upper, lower, fixed);
     if (backlogged < h.num_ctx - 1) h.env.fail("the other contexts ran out of work before the latency groups");
   }
-  std::printf("latency: worst of 8 loaded 16-vector groups at Nr %d Nt %d 64QAM K %d: at most %ld cycles from "
-              "group issue to last LLR beat (from the last sample beat, an upper bound), at least %ld\n",
-              worst.nr, worst.nt, worst.k, worst_upper, worst_lower);
+  std::printf("latency: worst of 8 loaded 16-vector groups at Nr %d Nt %d 64QAM K %d: %ld cycles from group issue "
+              "to last LLR beat (monitor), at most %ld (from the last sample beat, an upper bound), at least %ld\n",
+              worst.nr, worst.nt, worst.k, worst_issued, worst_upper, worst_lower);
   h.finish_clean(ctxs);
+
+  // Every group of every context, read once all have left
+  const long groups_per_block = (block_len + 15) / 16;
+  for (int c = 1; c < h.num_ctx; c++)
+    if (log.count(h.build.k_max, c, loaded_first) != blocks * groups_per_block)
+      h.env.fail("ctx=" + std::to_string(c) + ": the latency monitor measured " +
+                 std::to_string(log.count(h.build.k_max, c, loaded_first)) + " of the " +
+                 std::to_string(blocks * groups_per_block) + " groups sent");
+  std::printf("latency: monitor, loaded: at most %ld cycles from group issue to its last LLR beat over %ld groups "
+              "of context 0 and %ld over all %ld groups of the %d contexts at K 16; %ld aborts, %ld open groups "
+              "discarded\n",
+              log.worst(16, 0, loaded_first), log.count(16, 0, loaded_first), log.worst(16, -1, loaded_first),
+              log.count(16, -1, loaded_first), h.num_ctx, log.aborts, log.discarded);
   if (!ok) h.env.fail("a 16-vector group alone took more than 400 cycles from its last sample beat");
-  if (worst_upper > 400)
-    h.env.fail("a loaded 16-vector group in the worst mode took more than 400 cycles from its last sample beat");
+  if (log.count(16) == 0) h.env.fail("the latency monitor measured no group at K 16");
+  if (log.worst(16) > 400)
+    h.env.fail("a group at K 16 took " + std::to_string(log.worst(16)) +
+               " cycles from group issue to its last LLR beat (monitor), above 400");
 }
 
 void test_global_reset(Harness &h) {
