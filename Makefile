@@ -32,8 +32,6 @@ UNIT_TESTS := common common-macro chst rot soft pool axi csr sched ctx
 # issues. It still runs on every `make test` and reports its result, but does
 # not stop the run.
 KNOWN_FAIL :=
-# Under load the bound from the last sample beat includes the wait for another context's group
-KNOWN_FAIL += top-iso_latency_loaded
 
 # C++ testbenches: a fragment dv/harness/*.mk or dv/unit/*/*.mk adds names to
 # HARNESS_TESTS and a test-<name> rule for each. The other harness fragments
