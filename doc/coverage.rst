@@ -246,8 +246,7 @@ top-level tests that check its outcome at the ports of ``jmd_top``, against
 the bit-exact model where LLRs are involved. The last column says whether a
 broken feature would fail one of those tests. Every test runs in
 ``make test`` on both builds unless the row says otherwise. The release tests
-(``rel_*``) are in ``dv/tb/tb_tests_release.cpp``. Two of them fail today and
-are listed in ``KNOWN_FAIL``.
+(``rel_*``) are in ``dv/tb/tb_tests_release.cpp``.
 
 Every run of the harness also checks, whatever the test, that every LLR matches
 the model, that ``TKEEP``, ``TLAST`` and ``TID`` are right, that no block is
@@ -319,6 +318,8 @@ register reset values, ranges, RO fields,       ``regs``, ``rel_regs``          
 strobes, unmapped addresses, while-disabled
 ``EVENT`` W1C, ``EVENT_EN``, ``IRQ_STATUS``,    ``regs``, ``rel_regs``, ``axi_error``,       yes
 ``o_irq``                                       ``rel_w1c_race``
+cycle a write takes effect and a read samples   ``regs_timing_clear``, ``regs_timing_cmd``,  yes
+                                                ``regs_timing_reset``, ``rel_w1c_race``
 cycle each event is set                         ``rel_event_timing`` (CFG_ERR, CFG_BUSY,     yes
                                                 RSV_ERR, DRAIN_DONE), ``rel_w1c_race``
                                                 (FAULT), ``corner_reset_access``
@@ -337,11 +338,13 @@ The rows of the table of concurrent requests:
 case                                            tests                                        result
 =============================================== ============================================ ==================================
 W1C to EVENT as hardware sets the bit           ``rel_w1c_race``                             passes
-STAT_CLR as a counter increments                ``rel_statclr_race``                         fails (known issue)
+STAT_CLR as a counter increments                ``rel_statclr_race``                         passes
 CFG_COMMIT as the pending descriptor is read    ``rel_commit_race``                          passes
 RING_PROD written while descriptors are read    ``rel_prod_in_force``                        passes
 RESET while the context's QR job runs           ``corner_reset_stages``                      passes
-RESET in the cycle a fault is raised            ``rel_reset_fault``                          fails (known issue)
+RESET in the cycle a fault is raised            ``rel_reset_fault``                          passes
+RING_PROD or commit while DRAINING or           ``rel_drain`` (DRAINING),                    passes
+RESETTING, undone at completion                 ``regs_timing_reset`` (RESETTING)
 two contexts' credit messages                   every test with several contexts             passes, a lost message shows only
                                                                                              as a hang
 a fault on a FAULTED context                    ``rel_ring_err``                             passes
@@ -351,11 +354,10 @@ EGR_RSV written while a commit is pending       ``iso_egr_rsv``                 
 
 The race tests place an access in a chosen cycle with the AXI4-Lite jitter
 off, measure first when the hardware's own change shows at the ports or in a
-register, and then check each side of the collision cycle. ``rel_reset_fault``
-finds that a RESET performed in the cycle the fault is raised loses to it
-(``EVENT.FAULT`` is set), and ``rel_statclr_race`` that a STAT_CLR performed
-two or three cycles before the increment shows in ``STAT_DROP`` loses the
-increment.
+register, and then check each side of the collision cycle. For example,
+``rel_statclr_race`` finds the first cycle ``I`` in which a read shows a
+dropped vector in ``STAT_DROP``, and then expects the count to survive a
+STAT_CLR performed in ``I-2`` and to read 0 after one performed in ``I-1``.
 
 Not tested at the top level: the ceiling share of QR time, a DRAIN that gives
 way to a fault in its cycle or the next, and descriptors read at most two

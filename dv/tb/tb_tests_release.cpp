@@ -683,6 +683,9 @@ void test_rel_drain(Harness &h) {
       for (int c : ctxs) h.send(c, h.env.uniform(30, 60), random_channel(h));
     h.env.wait_until([&] { return h.sb.open(victim); }, 100000, "the victim to be inside a block");
     h.dec.withhold[victim] = round == 0;
+    // No doorbell of the estimator may land after the drain completes
+    h.est.hold[victim] = true;
+    h.env.wait_until([&] { return !h.est.doorbell_pending(victim); }, 2000, "the victim's doorbell");
     h.dec.aborts_expected[victim]++;
     const long aborts = h.dec.aborts[victim];
     long from = -1;
@@ -694,11 +697,19 @@ void test_rel_drain(Harness &h) {
     h.env.wait_until([&] { return from >= 0; }, 2000, "the DRAIN write");
     h.env.run(1);
     ring_reads = log->ring_reads[victim];
+    const uint32_t active = read_ctx(h, victim, reg::kCfgActive);
     if (round == 0) {
       h.env.run(6000);
       h.expect_reg(reg::ctx(victim, reg::kCtxState), reg::kDraining | (read_ctx(h, victim, reg::kCtxState) & 0xF00),
                    "CTX_STATE of a draining context whose sink withholds credits");
       if (h.dec.aborts[victim] != aborts) h.env.fail(ctx_name(victim) + ": drain completed with its LLR credits withheld");
+
+      // A doorbell and a commit while DRAINING are undone at completion
+      const uint32_t cons = read_ctx(h, victim, reg::kRingCons);
+      h.regs.write(reg::ctx(victim, reg::kRingProd), cons);
+      h.regs.write(reg::ctx(victim, reg::kCfg), h.cfg_word(make_mode(4, 2, 2, 4, 30, 90)));
+      h.regs.write(reg::ctx(victim, reg::kCfgCommit), 1);
+      h.expect_reg(reg::ctx(victim, reg::kCfgStatus), 1 | cons << 16, "CFG_STATUS after a commit while DRAINING");
       h.dec.withhold[victim] = false;
     }
     h.wait_state(victim, reg::kDisabled, 200000);
@@ -712,9 +723,13 @@ void test_rel_drain(Harness &h) {
     const long delivered = h.sb.blocks_done[victim];
     h.expect_reg(reg::ctx(victim, reg::kStatBlk), uint32_t(delivered), "STAT_BLK after the drain");
     h.expect_reg(reg::ctx(victim, reg::kStatQr), uint32_t(delivered), "STAT_QR after the drain");
+    h.expect_reg(reg::ctx(victim, reg::kRingProd), 0, "RING_PROD after the drain");
+    h.expect_reg(reg::ctx(victim, reg::kCfgStatus), 0, "CFG_STATUS after the drain");
+    h.expect_reg(reg::ctx(victim, reg::kCfgActive), active, "CFG_ACTIVE after the drain");
     h.info("drain: round " + std::to_string(round) + ", " + std::to_string(delivered) + " blocks delivered");
     h.chan.discard(victim);
     h.est.restart(victim);
+    h.est.hold[victim] = false;
     h.sb.allow_drop(victim);
     h.sb.flush(victim, "drain");
     h.sb.blocks_done[victim] = 0;
