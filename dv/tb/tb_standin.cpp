@@ -114,7 +114,7 @@ void StandIn::write_reg(uint32_t a, uint32_t d) {
     case reg::kRingBaseHi: if (disabled) c.ring_base = (c.ring_base & 0xFFFFFFFFull) | uint64_t(d & 0xFF) << 32; break;
     case reg::kRingSize: if (disabled) c.ring_size = d & 15; break;
     case reg::kRingProd: c.prod = d & 0xFFFF; break;
-    case reg::kAxiLimit: c.axi_limit = d & 15; break;
+    case reg::kAxiLimit: if ((d & 15) >= 1 && (d & 15) <= 8) c.axi_limit = d & 15; break;
     case reg::kCtxCmd:
       if ((d & reg::kCmdEnable) && disabled) {
         c.state = 1;
@@ -237,6 +237,10 @@ void StandIn::settle(Ports &p) {
     }
     o.m_arid = uint32_t(std::max(r.id, 0));
     if (r.id < 0) o.m_arvalid = false;
+
+    // A channel block split at a 4 KB line queues two reads of one context, and
+    // the second waits until the context is below its AXI_LIMIT again
+    if (ctx_[r.ctx].reads >= int(ctx_[r.ctx].axi_limit)) o.m_arvalid = false;
   }
 
   // One beat a cycle from the contexts that hold a credit
