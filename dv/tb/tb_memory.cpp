@@ -133,6 +133,10 @@ void Memory::sample(const Ports &p) {
     offered_ = false;
     ar_pending_ = false;
     last_end_.clear();
+
+    // AXI_LIMIT and FAULT return to their reset values with every other register
+    std::fill(limit.begin(), limit.end(), 2);
+    std::fill(error_cycle.begin(), error_cycle.end(), -1);
     return;
   }
 
