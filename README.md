@@ -70,7 +70,8 @@ The test command used by CI is
 make lint test elab coverage formal mutants
 ```
 
-`.ci/run` installs what is missing and runs it. The Makefile runs as many
+`.ci/run` installs g++, make and NumPy where they are missing, checks that
+the EDA tools are on PATH, and runs it. The Makefile runs as many
 jobs at a time as `nproc` gives, unless `JOBS` is set, and prints the output of
 each job in one piece. The full-build harness library carries the coverage
 points, so `make coverage` reads the runs of `make test` instead of building
@@ -91,17 +92,20 @@ cores runs fewer jobs at a time and takes longer (not measured). Other targets:
 | `make formal` | SymbiYosys proofs at small sizes and the same properties as SVA in Verilator |
 | `make measure-latency`, `make measure-rate`, `make measure-isolation` | print the latency, rate and isolation figures of their tests |
 
-Verilator 5.052, slang, Yosys, SymbiYosys with Yices and Bitwuzla, Verible,
-g++ and Python 3 with NumPy are needed. The OpenROAD flow with ASAP7 is needed
+`make lint` runs Verilator -Wall and slang on both builds and checks that
+every RTL file is in Verible's format. Verilator 5.052, slang, Yosys,
+SymbiYosys with Yices and Bitwuzla, Verible, g++ and Python 3 with NumPy are
+needed. The OpenROAD flow with ASAP7 is needed
 for `make synth`, `make syn-stage`, `make pnr` and `make gate-reset`, and Icarus
 for `make gate-reset`.
 
 ## Measured results
 
 All figures are from the full build unless the row says otherwise, on the
-tree they describe. Each names the make target that measured it. Where issue
-is not visible at the ports, a test measures from what is (the group's last
-sample beat, or LLR vector completions) and says so in its output.
+tree they describe. Each names the make target that measured it. Group
+latency is measured from issue by a monitor bound into both harness builds
+(`dv/tb/tb_latency_monitor.sv`). Where a figure is taken at the ports (LLR
+vector completions), the test says so in its output.
 
 | quantity | target | measured | make target |
 | --- | --- | --- | --- |
@@ -113,8 +117,8 @@ sample beat, or LLR vector completions) and says so in its output.
 | the same, lengths not multiples of 16 | 3 points | 0.66 points worst (5.1% of the share) | `test-top-iso_fairness_odd` (`measure-isolation`) |
 | committed 25% against 15 flooding contexts, every 16,384-cycle window | at least 25% | 25.24% worst window, 25.59% overall | `test-top-iso_committed` (`measure-isolation`) |
 | committed 25% beside a context of one-vector blocks (a QR job per vector) | at least 25% of slots and of QR time | 75.83% of slots in the worst window, 49.23% of QR time over the run | `test-top-iso_qr_share` (`measure-isolation`) |
-| last sample beat to last LLR beat, 16-vector group, K 16, alone | 400 cycles (from group issue) | 356 (QPSK), 357 (64QAM, Nt 8) cycles, an upper bound | `test-top-latency` |
-| the same with the 15 other contexts backlogged | 400 cycles (from group issue) | between 339 and 411 cycles, not decided (see known issues) | `test-top-iso_latency_loaded` |
+| group issue to last LLR beat, K 16, alone | 400 cycles | 346 (QPSK), 348 (64QAM, Nt 8) cycles worst over 8 groups, seeds 1 and 2 (356 and 357 from the last sample beat) | `test-top-latency` |
+| the same with the 15 other contexts backlogged | 400 cycles | 348 cycles worst over all 983 groups of the 16 contexts, seeds 1 and 2 | `test-top-iso_latency_loaded` |
 | sorted QR, 16 x 8 with write-back | 384 cycles | 351 cycles worst | `test-sqrd-full` |
 | level stage latency (lvl and bmrg) | 18 cycles | 16 cycles (15 in the reduced build) | `test-lvl` |
 | fixed-point SER gap at SER 1e-2, 8 x 16, 64QAM, K 16, i.i.d. Rayleigh | 0.2 dB | 0.001 dB | `accuracy` |
@@ -197,14 +201,6 @@ ready and interrupt output is known from the first reset edge. It passes.
 Each line is a failing test, a missed or unmeasured target, or a missing
 feature, with its reason.
 
-- `test-top-iso_latency_loaded` fails as listed in `KNOWN_FAIL`. With the 15
-  other contexts backlogged, group issue is not visible at the ports, so the
-  test bounds the latency of a 16-vector group at Nr 16, Nt 8, 64QAM, K 16 from
-  both sides: at least 339 cycles (its first LLR beat less the 276-cycle fixed
-  pipeline latency) and at most 411 cycles (from its last sample beat, which
-  includes the wait behind another context's group). The 400-cycle target is
-  therefore not decided under load. Alone, the same group takes at most 357
-  cycles from its last sample beat.
 - Fairness is read as 3 percentage points of the weight's share. With block
   lengths that are not multiples of 16 the worst window is 0.66 points off,
   which is 5.1% of the share, so the relative reading of 3% is missed.
@@ -223,9 +219,6 @@ feature, with its reason.
 - Mutants M24 and M28 are shown equivalent by a SymbiYosys proof and a Yosys
   netlist comparison, not by eqy, which did not finish on these modules.
   M18 and M30 are waived because their saturation bounds are never reached.
-- `test-top-selftest` with `SEED=2` fails in the behavioural stand-in of the
-  top (an AXI_LIMIT check of the memory model). CI runs seed 1, which passes.
-  The RTL is not involved.
 - `make pnr` has laid out only `jmd_ctx`, `jmd_csr`, `jmd_jobq`, `jmd_sched`
   and `jmd_soft` (all pass). `jmd_csr` changed after its layout and was
   synthesized again but not laid out again. `jmd_ingress` and the submodules of `jmd_egress`, `jmd_chst`, `jmd_level`, `jmd_rot` and
