@@ -32,8 +32,6 @@ UNIT_TESTS := common common-macro chst rot soft pool axi csr sched ctx
 # issues. It still runs on every `make test` and reports its result, but does
 # not stop the run.
 KNOWN_FAIL :=
-# Under load the bound from the last sample beat includes the wait for another context's group
-KNOWN_FAIL += top-iso_latency_loaded
 
 # C++ testbenches: a fragment dv/harness/*.mk or dv/unit/*/*.mk adds names to
 # HARNESS_TESTS and a test-<name> rule for each. The other harness fragments
@@ -51,7 +49,15 @@ require_file = test -f $(1) || { echo "error: $(1) missing" >&2; exit 1; }
 all: lint test elab
 
 # Lint
-lint: $(BUILDS:%=lint-%)
+lint: $(BUILDS:%=lint-%) lint-format
+
+# Every RTL file must already be in Verible's format
+lint-format: FORCE
+	@$(call require,verible-verilog-format)
+	status=0; for file in $(wildcard rtl/*.sv rtl/common/*.sv rtl/asap7/*.sv); do \
+		verible-verilog-format --verify $$file > /dev/null 2>&1 \
+			|| { echo "error: $$file is not in Verible's format" >&2; status=1; }; \
+	done; exit $$status
 
 lint-%: FORCE
 	@$(call require_file,$(FILELIST_$*))
