@@ -69,15 +69,15 @@ merge-n8_keep16    jmd_bitonic_merge N 8, KEEP 16, one register       smtbmc yic
 merge-n16_keep16   jmd_bitonic_merge N 16, KEEP 16, two registers     smtbmc yices    unbounded, k = 4   proved 18
 axi-ctx4           jmd_axi_rd        reduced build (4 contexts), 8    smtbmc bitwuzla unbounded, k = 1   proved 7
                                      trackers, 2-bit tag
-ingress-rules      jmd_ingress       reduced build (4 contexts, 32    smtbmc yices    unbounded, k = 1   proved 2
+ingress-rules      jmd_ingress       reduced build (4 contexts, 32    smtbmc yices    unbounded, k = 1   proved 1
                                      pages)
 egress-rules       jmd_egress        reduced build (4 contexts, 64    smtbmc bitwuzla unbounded, k = 1   proved 3
                                      pages), packer cut
 ================== ================= ================================ =============== ================== ====== =======
 
 The two page-user rows come from a later run of ``make formal`` with
-``JOBS=2`` on the same machine under a heavier load, which took 620 s in all.
-The other rows were not updated from that run.
+``JOBS=2`` on the same machine, which took about 270 s in all. The other rows
+were not updated from that run.
 
 WIDTH 1025 is the narrowest word that makes a 4-deep ``jmd_fifo`` use its RAM
 and output buffer. The merges cover every size that ``jmd_bmrg`` builds: in
