@@ -220,6 +220,62 @@ flush arms
                                                  testbench
 ================================================ ==================================================
 
+Soak test
+---------
+
+The other top-level tests each exercise one feature, so ``soak``
+(``dv/tb/tb_tests_soak.cpp``) runs every context of the build at once and
+mixes them all. Each context is enabled with a random mode, LLR scale, clamp,
+ring size, read limit and sample ceiling, an egress reserve of 2 to 4 pages,
+and a weight, committed share and ceiling within the rules of
+``interface.rst``. It is kept fed with blocks of 1 to 320 vectors, most of them
+not multiples of 16 and about one in eight a single vector. At random moments
+the test commits valid configurations (some as a second commit behind a posted
+descriptor, which may be rejected as busy) and invalid ones, drains contexts
+and resets them with groups in flight, answers a descriptor or channel read
+of one context with SLVERR or DECERR, changes shares, memory latency,
+reordering, interleaving and TREADY backpressure, lets one or two sinks
+withhold or trickle their LLR credits for a while, injects sample protocol
+violations and sends vectors to contexts that are stopped. Drains, resets and
+fault recoveries run beside the rest of the mix.
+
+Every check comes from ``interface.rst`` and the bit-exact model:
+
+* Every LLR beat is compared with the model under its TID, with ``TKEEP`` and
+  ``TLAST``. A block may be lost only to a reset or a fault of its context, or
+  to a drain before its QR started, which the test confirms by ``STAT_QR`` and
+  ``STAT_BLK`` both equalling the blocks delivered. No beat of a context may
+  leave between its abort and its next ``ENABLE``.
+* Sample credit never exceeds the space a context can hold, and no LLR beat
+  leaves without credit. At the end each context spends exactly the LLR credit
+  its sink holds and no more, and is granted exactly its 64-vector reserve
+  when it is enabled again.
+* A context that is running, holds LLR credit that is not withheld, and has
+  sent every sample of the group it waits on must deliver a beat within a
+  bound. The bound takes the context's share of slots and QR cycles (its
+  committed share, or its weight's part of what the committed accounts leave,
+  capped by its ceiling), allows three 384-cycle QR jobs and one 16-vector
+  group at that share, doubles it, divides it by the lowest TREADY ratio and
+  adds two 16,384-cycle share windows and the 400-cycle issue-to-LLR budget.
+  At seed 1 the bounds are 41,274 to 46,679 cycles in the reduced build and
+  44,285 to 157,524 cycles in the full build.
+* A faulted context shows ``FAULT.AXI_ERR`` and its own ``IRQ_STATUS`` bit, and
+  no other context's bit is ever set. Only the fault event is enabled, so
+  ``o_irq`` may be high only while an error is armed or being recovered. The
+  faulted context issues no further read.
+* Drains and resets leave the registers they are specified to clear, the
+  epoch, ``EVENT`` and the drop and protocol counters as specified. At the end
+  every context is drained or reset, after which the ports stay quiet for
+  2,000 cycles, ``STATUS.QUIESCED`` sets, ``POOLS`` is back to its value after
+  reset and ``IRQ_STATUS`` is 0.
+
+The run length is the plusarg ``+soak_cycles`` (cycles of traffic, 60,000 in
+the full build and 400,000 in the reduced build by default), and
+``+soak_trace=1`` prints every event with its cycle. ``make test`` runs
+``test-top-soak`` and ``test-top-reduced-soak`` at the default length, and
+``make measure-soak`` runs ``SOAK_CYCLES`` cycles for each of ``SOAK_SEEDS`` on
+``SOAK_BUILD``.
+
 Known limitations
 -----------------
 

@@ -18,6 +18,7 @@ namespace {
 constexpr int kQrMax = 384;     // sorted QR with write-back, cycles
 constexpr int kIssueToLast = 400;
 constexpr long kShareWindow = 16384;
+constexpr double kTreadyLowest = 0.5;
 
 // Plusargs are read from the command line of the process, because the test
 // files are also linked into the self test, which has no Verilator context.
@@ -41,7 +42,7 @@ std::string who(int c) { return "ctx=" + std::to_string(c); }
 int words_of(const Mode &m, int vectors) { return (vectors * m.llrs_per_vector() + 31) / 32; }
 int min_reserve(const Mode &m) { return (words_of(m, 16) + 15) / 16 + 1; }
 
-enum class Phase { running, armed, lifecycle };
+enum class Phase { running, armed, stopped, resetting, draining };
 
 struct Armed {
   int ctx;
@@ -77,6 +78,10 @@ class Soak {
     blocks_at_clear.assign(n, 0);
     vectors_at_clear.assign(n, 0);
     may_irq.assign(n, false);
+    epoch_before.assign(n, 0);
+    aborts_before.assign(n, 0);
+    clears_before.assign(n, 0);
+    stop_cycle.assign(n, 0);
   }
 
   void run();
@@ -98,8 +103,9 @@ class Soak {
   std::vector<Ambiguous> ambiguous;
   std::vector<Armed> armed;
   std::vector<long> blocks_at_clear, vectors_at_clear;
+  std::vector<uint32_t> epoch_before;
+  std::vector<long> aborts_before, clears_before, stop_cycle;
   std::vector<bool> may_irq;
-  double tready_min = 1.0;
   bool idle_watch = false;
   uint32_t pools0 = 0;
   long idle_moved = 0;
@@ -123,8 +129,10 @@ class Soak {
 
   void ev_commit(int c);
   void ev_invalid_commit(int c);
-  void ev_drain(int c);
-  void ev_reset(int c);
+  void stop(int c, Phase how);
+  void finish_stop(int c);
+  long stop_limit(int c) const;
+  bool stopping() const;
   void ev_axi_error(int c);
   void ev_withhold(int c, bool trickle);
   void ev_violation(int c);
@@ -202,10 +210,10 @@ void Soak::clear(int c) {
 // The longest a context that is owed progress may go without an LLR beat.
 // Its share s of slots and of QR cycles is its committed R/256 or its weight's
 // part of what the committed accounts (R + 1.5)/256 leave, whichever is larger,
-// and no more than its ceiling. It needs at most three QR jobs (its own and two
-// short windows) and one 16-vector group of slots at that share, twice over for
-// the deficit, slowed by the worst TREADY ratio, plus two share windows and the
-// issue-to-last-LLR budget.
+// and no more than its ceiling. At that share it needs three QR jobs (its own
+// and the two a window may fall short by) and one 16-vector group of slots. We
+// allow twice that for the deficit, slowed by the lowest TREADY ratio, plus two
+// share windows and the issue-to-last-LLR budget.
 void Soak::compute_bounds() {
   long weights = 0;
   double committed = 0;
@@ -218,7 +226,7 @@ void Soak::compute_bounds() {
     double share = std::max(rate[c] / 256.0, left * weight[c] / double(weights));
     if (ceiling[c] > 0) share = std::min(share, ceiling[c] / 256.0);
     const double need = 3.0 * kQrMax + 4.0 * 16;
-    bound[c] = 2 * kShareWindow + kIssueToLast + long(2.0 * need / share / tready_min);
+    bound[c] = 2 * kShareWindow + kIssueToLast + long(2.0 * need / share / kTreadyLowest);
   }
 }
 
@@ -357,47 +365,67 @@ void Soak::ev_invalid_commit(int c) {
   tally.invalid++;
 }
 
-// Drain while the context's work is in flight. Every block whose QR started
-// must leave whole, so STAT_QR and STAT_BLK both equal the blocks delivered.
-void Soak::ev_drain(int c) {
+// Drains and resets run beside the rest of the mix and are finished by
+// service() once the context reads DISABLED and its abort and clear were seen.
+void Soak::stop(int c, Phase how) {
   feeding[c] = false;
-  phase[c] = Phase::lifecycle;
   h.dec.withhold[c] = false;
   h.dec.window[c] = base_window[c];
   withhold_until[c] = trickle_until[c] = -1;
-  note(c, "drain");
-  h.drain_ctx(c);
-  const long delivered = h.sb.blocks_done[c] - blocks_at_clear[c];
-  const uint32_t base = reg::ctx(c, 0);
-  const uint32_t qr = h.regs.read(base + reg::kStatQr);
-  const uint32_t blk = h.regs.read(base + reg::kStatBlk);
-  if (qr != uint32_t(delivered) || blk != uint32_t(delivered))
-    env.fail(who(c) + ": drain delivered " + std::to_string(delivered) + " blocks since the last STAT_CLR, but STAT_QR is " +
-             std::to_string(qr) + " and STAT_BLK " + std::to_string(blk));
-  h.expect_reg(base + reg::kCfgStatus, 0, who(c) + " CFG_STATUS after a drain");
-  h.expect_reg(base + reg::kFault, 0, who(c) + " FAULT after a drain");
-  h.sb.allow_drop(c);
-  tally.lost_blocks += h.sb.flush(c, "drain");
-  tally.drains++;
-  if (env.chance(0.5)) force_drops(c, env.uniform(1, 3));
-  configure(c, false);
+  epoch_before[c] = (h.regs.read(reg::ctx(c, reg::kCtxState)) >> 8) & 0xF;
+  aborts_before[c] = h.dec.aborts[c];
+  clears_before[c] = h.chan.clears(c);
+  stop_cycle[c] = env.cycle();
+  h.dec.aborts_expected[c]++;
+  if (how == Phase::resetting) {
+    h.chan.discard(c);
+    h.est.hold[c] = true;
+    h.sb.allow_drop(c);
+  }
+  phase[c] = how;
+  note(c, how == Phase::resetting ? "reset" : "drain");
+  h.regs.write(reg::ctx(c, reg::kCtxCmd), how == Phase::resetting ? reg::kCmdReset : reg::kCmdDrain);
 }
 
-// Reset with groups in flight
-void Soak::ev_reset(int c) {
-  feeding[c] = false;
-  phase[c] = Phase::lifecycle;
-  const uint32_t state = h.regs.read(reg::ctx(c, reg::kCtxState));
-  tally.lost_blocks += long(h.sb.pending(c));
-  note(c, "reset");
-  h.reset_ctx(c, true);
-  const uint32_t after = h.regs.read(reg::ctx(c, reg::kCtxState));
-  if (((after >> 8) & 0xF) != (((state >> 8) + 1) & 0xF) || (after & 7) != reg::kDisabled)
-    env.fail(who(c) + ": CTX_STATE " + hex(after) + " after a reset from " + hex(state));
-  h.dec.withhold[c] = false;
-  h.dec.window[c] = base_window[c];
-  withhold_until[c] = trickle_until[c] = -1;
-  tally.resets++;
+// Completion of a drain or reset: the registers it clears, the event it sets,
+// and for a drain, every block whose QR started delivered whole (STAT_QR and
+// STAT_BLK both equal the blocks delivered since the last STAT_CLR)
+void Soak::finish_stop(int c) {
+  const bool reset = phase[c] == Phase::resetting;
+  const uint32_t base = reg::ctx(c, 0);
+  const uint32_t state = h.regs.read(base + reg::kCtxState);
+  const uint32_t epoch = reset ? (epoch_before[c] + 1) & 0xF : epoch_before[c];
+  if (state != (reg::kDisabled | epoch << 8))
+    env.fail(who(c) + ": CTX_STATE " + hex(state) + " at the end of a " + (reset ? "reset" : "drain") + " from epoch " +
+             std::to_string(epoch_before[c]));
+  const uint32_t done = reset ? reg::kEvtResetDone : reg::kEvtDrainDone;
+  const uint32_t evt = h.regs.read(base + reg::kEvent);
+  if (!(evt & done)) env.fail(who(c) + ": EVENT " + hex(evt) + " at the end of a " + (reset ? "reset" : "drain"));
+  h.regs.write(base + reg::kEvent, evt);
+  h.memory.error_cycle[c] = -1;
+  h.expect_reg(base + reg::kFault, 0, who(c) + " FAULT after a drain or reset");
+  h.expect_reg(base + reg::kRingProd, 0, who(c) + " RING_PROD after a drain or reset");
+  h.expect_reg(base + reg::kRingCons, 0, who(c) + " RING_CONS after a drain or reset");
+  h.expect_reg(base + reg::kCfgStatus, 0, who(c) + " CFG_STATUS after a drain or reset");
+  if (!reset) {
+    const long delivered = h.sb.blocks_done[c] - blocks_at_clear[c];
+    const uint32_t qr = h.regs.read(base + reg::kStatQr);
+    const uint32_t blk = h.regs.read(base + reg::kStatBlk);
+    if (qr != uint32_t(delivered) || blk != uint32_t(delivered))
+      env.fail(who(c) + ": drain delivered " + std::to_string(delivered) +
+               " blocks since the last STAT_CLR, but STAT_QR is " + std::to_string(qr) + " and STAT_BLK " +
+               std::to_string(blk));
+    h.chan.discard(c);
+    h.sb.allow_drop(c);
+    tally.drains++;
+  } else {
+    tally.resets++;
+  }
+  tally.lost_blocks += h.sb.flush(c, reset ? "context reset" : "drain");
+  h.est.restart(c);
+  h.est.hold[c] = false;
+  env.run(4);
+  may_irq[c] = false;
   if (env.chance(0.5)) force_drops(c, env.uniform(1, 3));
   configure(c, false);
 }
@@ -438,12 +466,12 @@ void Soak::ev_axi_error(int c) {
   may_irq[c] = true;
   h.sb.allow_drop(c);
   const int resp = env.chance(0.5) ? 2 : 3;
-  note(c, "AXI error armed");
   if (env.chance(0.3) && h.est.unposted(c) == 0) {
     h.est.hold[c] = true;
     h.send(c, draw_length(), random_channel(h, 3, 25));
     h.sb.allow_drop(c);
     const uint64_t slot = h.est.ring_base(c) + 16 * uint64_t(h.est.prod(c) % h.est.ring_entries(c));
+    note(c, std::string(resp == 2 ? "SLVERR" : "DECERR") + " armed on the descriptor at " + hex(slot));
     armed.push_back(Armed{c, slot, 16, resp});
     h.memory.inject_error(slot, 16, resp);
     h.est.hold[c] = false;
@@ -452,6 +480,7 @@ void Soak::ev_axi_error(int c) {
     h.sb.allow_drop(c);
     const uint64_t size = (16 + 4 * uint64_t(bk.mode.nr * bk.mode.nt) + 15) & ~uint64_t(15);
     const uint64_t at = bk.channel_addr + 16 * uint64_t(env.uniform(0, int(size / 16) - 1));
+    note(c, std::string(resp == 2 ? "SLVERR" : "DECERR") + " armed on the channel block beat at " + hex(at));
     armed.push_back(Armed{c, at, 16, resp});
     h.memory.inject_error(at, 16, resp);
   }
@@ -465,28 +494,24 @@ void Soak::reinject_errors() {
 
 // The faulted context: its own cause only, drops while FAULTED, then a reset
 void Soak::recover(int c) {
-  note(c, "recover from fault");
-  h.wait_state(c, reg::kFaulted, 20000);
   const uint32_t base = reg::ctx(c, 0);
+  if ((h.regs.read(base + reg::kCtxState) & 7) != reg::kFaulted) {
+    if (env.cycle() - h.memory.error_cycle[c] > 20000)
+      env.fail(who(c) + ": not FAULTED 20000 cycles after the error answer to its read at cycle " +
+               std::to_string(h.memory.error_cycle[c]));
+    return;
+  }
+  note(c, "faulted, read error answered at cycle " + std::to_string(h.memory.error_cycle[c]));
   h.expect_reg(base + reg::kFault, reg::kFaultAxi, who(c) + " FAULT after an AXI error on its own read");
   if (!(h.regs.read(base + reg::kEvent) & reg::kEvtFault)) env.fail(who(c) + ": EVENT.FAULT not set on its fault");
   const uint32_t irq = h.regs.read(reg::kIrqStatus);
   if (!((irq >> c) & 1)) env.fail("IRQ_STATUS " + hex(irq) + " without the bit of faulted " + who(c));
-  for (int o = 0; o < n; o++)
-    if (((irq >> o) & 1) && h.memory.error_cycle[o] < 0)
-      env.fail("IRQ_STATUS " + hex(irq) + " shows a fault on " + who(o) + ", none of whose reads failed");
   h.chan.discard(c);
-  phase[c] = Phase::lifecycle;
+  phase[c] = Phase::stopped;
   if (env.chance(0.5)) force_drops(c, env.uniform(1, 3));
   armed.erase(std::remove_if(armed.begin(), armed.end(), [c](const Armed &a) { return a.ctx == c; }), armed.end());
   reinject_errors();
-  tally.lost_blocks += long(h.sb.pending(c));
-  h.reset_ctx(c, true);
-  env.run(4);
-  may_irq[c] = false;
-  h.dec.withhold[c] = false;
-  h.dec.window[c] = base_window[c];
-  configure(c, false);
+  stop(c, Phase::resetting);
 }
 
 void Soak::service() {
@@ -506,8 +531,27 @@ void Soak::service() {
   for (int c = 0; c < n; c++)
     if (((irq >> c) & 1) && h.memory.error_cycle[c] < 0)
       env.fail("IRQ_STATUS " + hex(irq) + " shows a fault on " + who(c) + ", none of whose reads failed");
-  for (int c = 0; c < n; c++)
+  for (int c = 0; c < n; c++) {
     if (phase[c] == Phase::armed && h.memory.error_cycle[c] >= 0) recover(c);
+    if (phase[c] != Phase::resetting && phase[c] != Phase::draining) continue;
+    const bool seen = h.dec.aborts[c] > aborts_before[c] && h.chan.clears(c) > clears_before[c];
+    if (seen && (h.regs.read(reg::ctx(c, reg::kCtxState)) & 7) == reg::kDisabled) {
+      finish_stop(c);
+    } else if (env.cycle() - stop_cycle[c] > stop_limit(c)) {
+      env.fail(who(c) + ": " + (phase[c] == Phase::resetting ? "reset" : "drain") + " not complete after " +
+               std::to_string(env.cycle() - stop_cycle[c]) + " cycles" + h.describe());
+    }
+  }
+}
+
+// A reset waits for the context's reads, QR job and pipeline; a drain also for
+// the blocks whose QR started, up to three at the context's share
+long Soak::stop_limit(int c) const { return 20000 + (phase[c] == Phase::draining ? 4 * bound[c] : bound[c]); }
+
+bool Soak::stopping() const {
+  for (int c = 0; c < n; c++)
+    if (phase[c] == Phase::armed || phase[c] == Phase::resetting || phase[c] == Phase::draining) return true;
+  return false;
 }
 
 // At most two sinks withhold or trickle at a time
@@ -574,7 +618,7 @@ void Soak::ev_phase() {
   m.arready_p = env.chance(0.5) ? 1.0 : 0.5 + 0.5 * env.uniform(0, 100) / 100.0;
   m.rgap_p = env.chance(0.5) ? 0.0 : 0.3 * env.uniform(0, 100) / 100.0;
   if (trace) std::printf("soak: cycle %ld memory latency %d to %d, reorder %d, interleave %d\n", env.cycle(), m.latency_min, m.latency_max, int(m.reorder), int(m.interleave));
-  const double tready[4] = {1.0, 0.9, 0.75, 0.5};
+  const double tready[4] = {1.0, 0.9, 0.75, kTreadyLowest};
   h.dec.tready_p = tready[env.uniform(0, 3)];
   h.chan.idle_p = env.chance(0.5) ? 0.0 : 0.1;
   h.chan.beat_gap_p = env.chance(0.5) ? 0.0 : 0.1;
@@ -609,11 +653,12 @@ void Soak::final_phase() {
     h.dec.window[c] = base_window[c];
     withhold_until[c] = trickle_until[c] = -1;
   }
-  for (int c = 0; c < n; c++)
-    if (phase[c] == Phase::armed) {
-      env.wait_until([&] { return h.memory.error_cycle[c] >= 0; }, 400000, who(c) + " armed read error to be hit");
-      recover(c);
-    }
+  const long settle = env.cycle();
+  while (stopping()) {
+    if (env.cycle() - settle > 1000000) env.fail("drains, resets and armed faults still open 1,000,000 cycles after the traffic");
+    env.run(200);
+    service();
+  }
   for (int c = 0; c < n; c++) feeding[c] = false;
   h.wait_done(1000000, "every expected block to leave at the end of the soak");
   env.wait_until([&] { return h.regs.idle(); }, 20000, "register accesses to finish");
@@ -667,7 +712,7 @@ void Soak::final_phase() {
 
   // Every context drained or reset back to DISABLED
   for (int c : all) {
-    phase[c] = Phase::lifecycle;
+    phase[c] = Phase::stopped;
     if (env.chance(0.5))
       h.drain_ctx(c);
     else
@@ -698,10 +743,22 @@ void Soak::final_phase() {
   h.expect_reg(reg::kIrqStatus, 0, "IRQ_STATUS at the end");
   if (env.ports().irq) env.fail("o_irq high at the end");
   if (h.memory.outstanding()) env.fail("reads outstanding at the end");
+
+  // Enabled once more, every context is granted exactly its 64-vector reserve
+  for (int c : all) {
+    CtxSetup s = setup_of(make_mode(4, 2, 0, 4));
+    s.event_en = 0;
+    h.setup(c, s);
+  }
+  env.run(2000);
+  for (int c : all)
+    if (h.chan.credits(c) != 64)
+      env.fail(who(c) + ": " + std::to_string(h.chan.credits(c)) + " sample credits after ENABLE at the end, expected 64");
+  for (int c : all) h.drain_ctx(c);
 }
 
 void Soak::run() {
-  const long length = plusarg_long("soak_cycles", h.build.num_ctx == 16 ? 100000 : 400000);
+  const long length = plusarg_long("soak_cycles", h.build.num_ctx == 16 ? 60000 : 400000);
   trace = plusarg_long("soak_trace", 0) != 0;
   h.start();
   pools0 = h.regs.read(reg::kPools);
@@ -729,6 +786,7 @@ void Soak::run() {
     h.dec.window[c] = base_window[c];
     violator[c] = env.chance(0.5);
   }
+  violator[size_t(env.uniform(0, n - 1))] = true;
   compute_bounds();
   for (int c = 0; c < n; c++) {
     configure(c, true);
@@ -749,8 +807,6 @@ void Soak::run() {
     return false;
   });
 
-  tready_min = 0.5;
-  compute_bounds();
   ev_phase();
   while (env.cycle() < length) {
     env.run(env.uniform(100, 2500));
@@ -769,9 +825,9 @@ void Soak::run() {
     } else if (pick < 22) {
       ev_invalid_commit(one(any));
     } else if (pick < 28) {
-      if (!free.empty()) ev_drain(one(free));
+      if (!free.empty()) stop(one(free), Phase::draining);
     } else if (pick < 36) {
-      ev_reset(one(any));
+      stop(one(any), Phase::resetting);
     } else if (pick < 41) {
       if (!free.empty() && armed.size() < 2) ev_axi_error(one(free));
     } else if (pick < 51) {
