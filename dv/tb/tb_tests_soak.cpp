@@ -617,11 +617,13 @@ void Soak::ev_phase() {
   m.interleave = env.chance(0.6);
   m.arready_p = env.chance(0.5) ? 1.0 : 0.5 + 0.5 * env.uniform(0, 100) / 100.0;
   m.rgap_p = env.chance(0.5) ? 0.0 : 0.3 * env.uniform(0, 100) / 100.0;
-  if (trace) std::printf("soak: cycle %ld memory latency %d to %d, reorder %d, interleave %d\n", env.cycle(), m.latency_min, m.latency_max, int(m.reorder), int(m.interleave));
   const double tready[4] = {1.0, 0.9, 0.75, kTreadyLowest};
   h.dec.tready_p = tready[env.uniform(0, 3)];
   h.chan.idle_p = env.chance(0.5) ? 0.0 : 0.1;
   h.chan.beat_gap_p = env.chance(0.5) ? 0.0 : 0.1;
+  if (trace)
+    std::printf("soak: cycle %ld read latency %d to %d, reorder %d, interleave %d, TREADY %.2f\n", env.cycle(),
+                m.latency_min, m.latency_max, int(m.reorder), int(m.interleave), h.dec.tready_p);
   tally.phases++;
 }
 
