@@ -237,7 +237,9 @@ of one context with SLVERR or DECERR, changes shares, memory latency,
 reordering, interleaving and TREADY backpressure, lets one or two sinks
 withhold or trickle their LLR credits for a while, injects sample protocol
 violations and sends vectors to contexts that are stopped. Drains, resets and
-fault recoveries run beside the rest of the mix.
+fault recoveries run beside the rest of the mix. The mix leaves out the global
+reset, length and descriptor-format faults, ``AXI_LIMIT`` and ``QUIESCE``
+changes under traffic, and drops of a running context for lack of credit.
 
 Every check comes from ``interface.rst`` and the bit-exact model:
 
@@ -257,8 +259,8 @@ Every check comes from ``interface.rst`` and the bit-exact model:
   capped by its ceiling), allows three 384-cycle QR jobs and one 16-vector
   group at that share, doubles it, divides it by the lowest TREADY ratio and
   adds two 16,384-cycle share windows and the 400-cycle issue-to-LLR budget.
-  At seed 1 the bounds are 41,274 to 46,679 cycles in the reduced build and
-  44,285 to 157,524 cycles in the full build.
+  At seed 1 the bounds are 49,381 to 60,190 cycles in the reduced build and
+  55,403 to 281,881 cycles in the full build.
 * A faulted context shows ``FAULT.AXI_ERR`` and its own ``IRQ_STATUS`` bit, and
   no other context's bit is ever set. Only the fault event is enabled, so
   ``o_irq`` may be high only while an error is armed or being recovered. The
@@ -274,7 +276,23 @@ the full build and 400,000 in the reduced build by default), and
 ``+soak_trace=1`` prints every event with its cycle. ``make test`` runs
 ``test-top-soak`` and ``test-top-reduced-soak`` at the default length, and
 ``make measure-soak`` runs ``SOAK_CYCLES`` cycles for each of ``SOAK_SEEDS`` on
-``SOAK_BUILD``.
+``SOAK_BUILD`` (1,000,000 cycles of seeds 1 to 4 on the full build by
+default).
+
+======== ========= ==================== ====== ============================================================
+build    seeds     traffic per seed     result make target
+======== ========= ==================== ====== ============================================================
+reduced  1         400,000 cycles       passed ``test-top-reduced-soak``
+full     1, 2, 3   60,000 cycles        passed ``test-top-soak`` with ``SEED`` 1, 2 and 3
+reduced  1 to 10   2,000,000 cycles     passed ``measure-soak SOAK_BUILD=reduced SOAK_CYCLES=2000000``
+full     1, 2, 3   1,000,000 cycles     passed ``measure-soak SOAK_SEEDS="1 2 3"``
+======== ========= ==================== ====== ============================================================
+
+The ten reduced runs compared 4,832,138 vectors in 66,898 blocks with the
+model, through 895 drains, 1,808 resets and 685 AXI faults. The longest any
+owed context waited for a beat was 8,177 cycles. On a loaded eight-core
+machine ``test-top-reduced-soak`` ran in 21 s and ``test-top-soak`` in 46 to
+54 s, and a full-build run of 1,000,000 cycles took about 11 minutes.
 
 Known limitations
 -----------------
