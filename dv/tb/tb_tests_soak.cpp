@@ -69,6 +69,7 @@ class Soak {
     base_window.assign(n, 256);
     violator.assign(n, false);
     owed_since.assign(n, -1);
+    deadline.assign(n, 0);
     bound.assign(n, 0);
     closed.assign(n, false);
     last_sent.assign(n, {-1, -1});
@@ -95,7 +96,7 @@ class Soak {
   std::vector<bool> feeding;
   std::vector<int> reserve, weight, rate, ceiling, base_window;
   std::vector<bool> violator;
-  std::vector<long> owed_since, bound;
+  std::vector<long> owed_since, bound, deadline;
   std::vector<bool> closed;
   std::vector<std::pair<long, int>> last_sent;
   std::vector<long> withhold_until, trickle_until;
@@ -111,6 +112,8 @@ class Soak {
   long idle_moved = 0;
   long worst_owed = 0;
   int worst_owed_ctx = -1;
+  long worst_owed_cycle = 0;
+  long worst_owed_bound = 0;
 
   struct Tally {
     long commits = 0, busy = 0, invalid = 0, drains = 0, resets = 0, faults = 0;
@@ -255,7 +258,10 @@ void Soak::monitor() {
     const int c = int(p.llr_tid);
     if (closed[c])
       env.fail(who(c) + ": LLR beat after the context's abort and before it was enabled again");
-    if (owed_since[c] >= 0) owed_since[c] = now;
+    if (owed_since[c] >= 0) {
+      owed_since[c] = now;
+      deadline[c] = now + bound[c];
+    }
   }
 
   // Only the fault event is enabled, so o_irq means a fault
@@ -278,17 +284,22 @@ void Soak::monitor() {
       owed_since[c] = -1;
       continue;
     }
-    if (owed_since[c] < 0) owed_since[c] = now;
+    if (owed_since[c] < 0) {
+      owed_since[c] = now;
+      deadline[c] = now + bound[c];
+    }
     const long waited = now - owed_since[c];
     if (waited > worst_owed) {
       worst_owed = waited;
       worst_owed_ctx = c;
+      worst_owed_cycle = now;
+      worst_owed_bound = deadline[c] - owed_since[c];
     }
-    if (waited > bound[c]) {
+    if (now > deadline[c]) {
       const ExpectedBlock *head = h.sb.head(c);
-      env.fail(who(c) + ": no LLR beat for " + std::to_string(waited) + " cycles (bound " + std::to_string(bound[c]) +
-               ") with LLR credit " + std::to_string(h.dec.granted(c)) + " and a group of block " +
-               std::to_string(head->id) + " sent, " + std::to_string(head->offset) + " of " +
+      env.fail(who(c) + ": no LLR beat for " + std::to_string(waited) + " cycles (bound " +
+               std::to_string(deadline[c] - owed_since[c]) + ") with LLR credit " + std::to_string(h.dec.granted(c)) +
+               " and a group of block " + std::to_string(head->id) + " sent, " + std::to_string(head->offset) + " of " +
                std::to_string(head->llrs.size()) + " LLRs delivered" + h.describe());
     }
   }
@@ -604,8 +615,9 @@ void Soak::ev_shares(int c) {
   note(c, "weight " + std::to_string(weight[c]) + " rate " + std::to_string(rate[c]) + " ceiling " + std::to_string(ceiling[c]));
   h.regs.write(reg::ctx(c, reg::kWeight), uint32_t(weight[c]));
   h.regs.write(reg::ctx(c, reg::kRate), uint32_t(rate[c]) | uint32_t(ceiling[c]) << 16);
+  // A wait in progress keeps its deadline, or gets the new bound from now if that is later
   compute_bounds();
-  for (int o = 0; o < n; o++) owed_since[o] = -1;
+  for (int o = 0; o < n; o++) deadline[o] = std::max(deadline[o], env.cycle() + bound[o]);
   tally.share_changes++;
 }
 
@@ -858,8 +870,9 @@ void Soak::run() {
               tally.commits, tally.busy, tally.invalid, tally.drains, tally.resets, tally.faults, tally.violations,
               tally.drops, tally.withholds, tally.trickles, tally.share_changes, tally.phases);
   std::printf("soak: memory %ld reads, %ld reordered, %ld interleaved beats, %ld error beats; longest wait of an owed "
-              "context %ld cycles (ctx %d)\n",
-              h.memory.reads, h.memory.reordered, h.memory.interleaved, h.memory.error_beats, worst_owed, worst_owed_ctx);
+              "context %ld cycles (ctx %d, up to cycle %ld, bound %ld)\n",
+              h.memory.reads, h.memory.reordered, h.memory.interleaved, h.memory.error_beats, worst_owed, worst_owed_ctx,
+              worst_owed_cycle, worst_owed_bound);
 }
 
 void test_soak(Harness &h) {
