@@ -19,6 +19,9 @@ constexpr int kQrMax = 384;     // sorted QR with write-back, cycles
 constexpr int kIssueToLast = 400;
 constexpr long kShareWindow = 16384;
 constexpr double kTreadyLowest = 0.5;
+// Deficit floors of the slot and QR accounts (units.rst, Scheduler shares)
+constexpr long kSlotDeficitFloor = 272;
+constexpr long kQrDeficitFloor = 17408;
 
 // Plusargs are read from the command line of the process, because the test
 // files are also linked into the self test, which has no Verilator context.
@@ -79,6 +82,7 @@ class Soak {
     blocks_at_clear.assign(n, 0);
     vectors_at_clear.assign(n, 0);
     may_irq.assign(n, false);
+    was_committed.assign(n, false);
     epoch_before.assign(n, 0);
     aborts_before.assign(n, 0);
     clears_before.assign(n, 0);
@@ -107,6 +111,7 @@ class Soak {
   std::vector<uint32_t> epoch_before;
   std::vector<long> aborts_before, clears_before, stop_cycle;
   std::vector<bool> may_irq;
+  std::vector<bool> was_committed;
   bool idle_watch = false;
   uint32_t pools0 = 0;
   long idle_moved = 0;
@@ -193,6 +198,8 @@ void Soak::configure(int c, bool first) {
   note(c, "enable " + mode_text(s.mode) + " ring " + std::to_string(1 << s.ring_log2) + " AXI_LIMIT " +
               std::to_string(s.axi_limit) + " SMP_CEIL " + std::to_string(s.smp_ceil));
   h.setup(c, s);
+  was_committed[c] = rate[c] > 0;
+  compute_bounds();
   phase[c] = Phase::running;
   feeding[c] = true;
   owed_since[c] = -1;
@@ -230,6 +237,14 @@ void Soak::compute_bounds() {
     if (ceiling[c] > 0) share = std::min(share, ceiling[c] / 256.0);
     const double need = 3.0 * kQrMax + 4.0 * 16;
     bound[c] = 2 * kShareWindow + kIssueToLast + long(2.0 * need / share / kTreadyLowest);
+    // A context that lived on a committed share since its last enable may
+    // have left its deficits at the floor, and climbs back one quantum per
+    // refill round, in which every context may use its own quantum first.
+    if (was_committed[c] && rate[c] == 0) {
+      const long slot_rounds = kSlotDeficitFloor / (16 * weight[c]) + 2;
+      const long qr_rounds = kQrDeficitFloor / (1024 * weight[c]) + 2;
+      bound[c] += long((slot_rounds * 4 * (16 * weights + 16) + qr_rounds * (1024 * weights + 1023)) / kTreadyLowest);
+    }
   }
 }
 
@@ -611,6 +626,7 @@ void Soak::ev_shares(int c) {
   for (int o = 0; o < n; o++)
     if (o != c) others += rate[o];
   rate[c] = env.chance(0.3) ? std::min(env.uniform(8, 64), 192 - others) : 0;
+  was_committed[c] = was_committed[c] || rate[c] > 0;
   ceiling[c] = env.chance(0.3) ? env.uniform(std::max(rate[c] + 2, 64), 255) : 0;
   note(c, "weight " + std::to_string(weight[c]) + " rate " + std::to_string(rate[c]) + " ceiling " + std::to_string(ceiling[c]));
   h.regs.write(reg::ctx(c, reg::kWeight), uint32_t(weight[c]));
