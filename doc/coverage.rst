@@ -259,8 +259,13 @@ Every check comes from ``interface.rst`` and the bit-exact model:
   capped by its ceiling), allows three 384-cycle QR jobs and one 16-vector
   group at that share, doubles it, divides it by the lowest TREADY ratio and
   adds two 16,384-cycle share windows and the 400-cycle issue-to-LLR budget.
-  At seed 1 the bounds are 49,381 to 60,190 cycles in the reduced build and
-  55,403 to 281,881 cycles in the full build.
+  A context whose committed share went back to 0 since its last enable may
+  have left its deficits at their floors (``units.rst``, "Scheduler shares"),
+  so its bound also allows the refill rounds of every context that it needs
+  to climb back. At seed 1 the bounds start at 49,381 to 60,190 cycles in the
+  reduced build and 55,403 to 281,881 cycles in the full build. A weight-1
+  context in the full build can have a bound of over a million cycles, so
+  the watchdog is loose for such contexts.
 * A faulted context shows ``FAULT.AXI_ERR`` and its own ``IRQ_STATUS`` bit, and
   no other context's bit is ever set. Only the fault event is enabled, so
   ``o_irq`` may be high only while an error is armed or being recovered. The
@@ -290,9 +295,12 @@ full     1, 2, 3   1,000,000 cycles     passed ``measure-soak SOAK_SEEDS="1 2 3"
 
 The ten reduced runs compared 4,832,138 vectors in 66,898 blocks with the
 model, through 895 drains, 1,808 resets and 685 AXI faults. The longest any
-owed context waited for a beat was 8,177 cycles. On a loaded eight-core
-machine ``test-top-reduced-soak`` ran in 21 s and ``test-top-soak`` in 46 to
-54 s, and a full-build run of 1,000,000 cycles took about 11 minutes.
+owed context waited for a beat was 9,458 cycles. In the full build the
+longest wait was 213,530 cycles (seed 2), by a context whose rate had gone
+from 15 to 0 and whose weight from 5 to 1, which fits the deficit climb
+described above. On a loaded eight-core machine ``test-top-reduced-soak`` ran
+in 21 to 37 s and ``test-top-soak`` in 46 to 83 s, and a full-build run of
+1,000,000 cycles took 11 to 13 minutes.
 
 Known limitations
 -----------------
