@@ -293,14 +293,19 @@ reduced  1 to 10   2,000,000 cycles     passed ``measure-soak SOAK_BUILD=reduced
 full     1, 2, 3   1,000,000 cycles     passed ``measure-soak SOAK_SEEDS="1 2 3"``
 ======== ========= ==================== ====== ============================================================
 
-The ten reduced runs compared 4,832,138 vectors in 66,898 blocks with the
-model, through 895 drains, 1,808 resets and 685 AXI faults. The longest any
-owed context waited for a beat was 9,458 cycles. In the full build the
-longest wait was 213,530 cycles (seed 2), by a context whose rate had gone
-from 15 to 0 and whose weight from 5 to 1, which fits the deficit climb
-described above. On a loaded eight-core machine ``test-top-reduced-soak`` ran
-in 21 to 37 s and ``test-top-soak`` in 46 to 83 s, and a full-build run of
-1,000,000 cycles took 11 to 13 minutes.
+The full-build runs of 1,000,000 cycles were made before the last changes to
+``jmd_csr``, ``jmd_ctx`` and ``jmd_jobq_ctx`` and have not been repeated
+since. The other rows are of the current tree.
+
+The ten reduced runs compared 4,836,547 vectors in 67,854 blocks with the
+model, through 836 drains, 1,926 resets and 755 AXI faults. The longest any
+owed context waited for a beat was 33,478 cycles (seed 5, bound 1,826,234).
+In the full build the longest wait was 213,530 cycles (seed 2), by a context
+whose rate had gone from 15 to 0 and whose weight from 5 to 1, which fits the
+deficit climb described above. On a loaded eight-core machine
+``test-top-reduced-soak`` ran in 21 to 37 s, ``test-top-soak`` in 35 to 83 s,
+a reduced run of 2,000,000 cycles in 1.5 to 4 minutes and a full-build run of
+1,000,000 cycles in 11 to 13 minutes.
 
 Known limitations
 -----------------
