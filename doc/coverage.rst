@@ -220,6 +220,93 @@ flush arms
                                                  testbench
 ================================================ ==================================================
 
+Soak test
+---------
+
+The other top-level tests each exercise one feature, so ``soak``
+(``dv/tb/tb_tests_soak.cpp``) runs every context of the build at once and
+mixes them all. Each context is enabled with a random mode, LLR scale, clamp,
+ring size, read limit and sample ceiling, an egress reserve of 2 to 4 pages,
+and a weight, committed share and ceiling within the rules of
+``interface.rst``. It is kept fed with blocks of 1 to 320 vectors, most of them
+not multiples of 16 and about one in eight a single vector. At random moments
+the test commits valid configurations (some as a second commit behind a posted
+descriptor, which may be rejected as busy) and invalid ones, drains contexts
+and resets them with groups in flight, answers a descriptor or channel read
+of one context with SLVERR or DECERR, changes shares, memory latency,
+reordering, interleaving and TREADY backpressure, lets one or two sinks
+withhold or trickle their LLR credits for a while, injects sample protocol
+violations and sends vectors to contexts that are stopped. Drains, resets and
+fault recoveries run beside the rest of the mix. The mix leaves out the global
+reset, length and descriptor-format faults, ``AXI_LIMIT`` and ``QUIESCE``
+changes under traffic, and drops of a running context for lack of credit.
+
+Every check comes from ``interface.rst`` and the bit-exact model:
+
+* Every LLR beat is compared with the model under its TID, with ``TKEEP`` and
+  ``TLAST``. A block may be lost only to a reset or a fault of its context, or
+  to a drain before its QR started, which the test confirms by ``STAT_QR`` and
+  ``STAT_BLK`` both equalling the blocks delivered. No beat of a context may
+  leave between its abort and its next ``ENABLE``.
+* Sample credit never exceeds the space a context can hold, and no LLR beat
+  leaves without credit. At the end each context spends exactly the LLR credit
+  its sink holds and no more, and is granted exactly its 64-vector reserve
+  when it is enabled again.
+* A context that is running, holds LLR credit that is not withheld, and has
+  sent every sample of the group it waits on must deliver a beat within a
+  bound. The bound takes the context's share of slots and QR cycles (its
+  committed share, or its weight's part of what the committed accounts leave,
+  capped by its ceiling), allows three 384-cycle QR jobs and one 16-vector
+  group at that share, doubles it, divides it by the lowest TREADY ratio and
+  adds two 16,384-cycle share windows and the 400-cycle issue-to-LLR budget.
+  A context whose committed share went back to 0 since its last enable may
+  have left its deficits at their floors (``units.rst``, "Scheduler shares"),
+  so its bound also allows the refill rounds of every context that it needs
+  to climb back. At seed 1 the bounds start at 49,381 to 60,190 cycles in the
+  reduced build and 55,403 to 281,881 cycles in the full build. A weight-1
+  context in the full build can have a bound of over a million cycles, so
+  the watchdog is loose for such contexts.
+* A faulted context shows ``FAULT.AXI_ERR`` and its own ``IRQ_STATUS`` bit, and
+  no other context's bit is ever set. Only the fault event is enabled, so
+  ``o_irq`` may be high only while an error is armed or being recovered. The
+  faulted context issues no further read.
+* Drains and resets leave the registers they are specified to clear, the
+  epoch, ``EVENT`` and the drop and protocol counters as specified. At the end
+  every context is drained or reset, after which the ports stay quiet for
+  2,000 cycles, ``STATUS.QUIESCED`` sets, ``POOLS`` is back to its value after
+  reset and ``IRQ_STATUS`` is 0.
+
+The run length is the plusarg ``+soak_cycles`` (cycles of traffic, 60,000 in
+the full build and 400,000 in the reduced build by default), and
+``+soak_trace=1`` prints every event with its cycle. ``make test`` runs
+``test-top-soak`` and ``test-top-reduced-soak`` at the default length, and
+``make measure-soak`` runs ``SOAK_CYCLES`` cycles for each of ``SOAK_SEEDS`` on
+``SOAK_BUILD`` (1,000,000 cycles of seeds 1 to 4 on the full build by
+default).
+
+======== ========= ==================== ====== ============================================================
+build    seeds     traffic per seed     result make target
+======== ========= ==================== ====== ============================================================
+reduced  1         400,000 cycles       passed ``test-top-reduced-soak``
+full     1, 2, 3   60,000 cycles        passed ``test-top-soak`` with ``SEED`` 1, 2 and 3
+reduced  1 to 10   2,000,000 cycles     passed ``measure-soak SOAK_BUILD=reduced SOAK_CYCLES=2000000``
+full     1, 2, 3   1,000,000 cycles     passed ``measure-soak SOAK_SEEDS="1 2 3"``
+======== ========= ==================== ====== ============================================================
+
+The full-build runs of 1,000,000 cycles were made before the last changes to
+``jmd_csr``, ``jmd_ctx`` and ``jmd_jobq_ctx`` and have not been repeated
+since. The other rows are of the current tree.
+
+The ten reduced runs compared 4,836,547 vectors in 67,854 blocks with the
+model, through 836 drains, 1,926 resets and 755 AXI faults. The longest any
+owed context waited for a beat was 33,478 cycles (seed 5, bound 1,826,234).
+In the full build the longest wait was 213,530 cycles (seed 2), by a context
+whose rate had gone from 15 to 0 and whose weight from 5 to 1, which fits the
+deficit climb described above. On a loaded eight-core machine
+``test-top-reduced-soak`` ran in 21 to 37 s, ``test-top-soak`` in 35 to 83 s,
+a reduced run of 2,000,000 cycles in 1.5 to 4 minutes and a full-build run of
+1,000,000 cycles in 11 to 13 minutes.
+
 Known limitations
 -----------------
 
