@@ -439,6 +439,11 @@ shared by weighted deficit round robin in proportion to ``WEIGHT``. A context
 above its ceiling share is not served. The QR engine is shared by the same
 rules in its own account, charged with the QR cycles each job takes.
 
+A committed slot is also charged to the context's deficit, so a context that
+has lived on its committed share has its deficit at the floor. When its
+``RATE`` is set back to 0 it waits until its deficit has climbed back, which
+takes up to 17 rounds of the weighted shares at weight 1.
+
 ``RATE[7:0]`` holds the committed share ``R`` and ``RATE[23:16]`` the ceiling
 share ``C``, both in 1/256 of the vector slots and of the QR engine cycles. A
 value of 0 means no commitment or no ceiling. For example, software writes

@@ -208,6 +208,12 @@ feature, with its reason.
   window can fall up to two jobs short (`test-sched`). The committed slot
   share is guaranteed for committed rates that sum to at most 75% and a
   ceiling of 0 or at least `RATE` + 2. Only the 75% case is in a test.
+- A context whose committed `RATE` is set back to 0 after it lived on its
+  committed share waits until its deficit climbs back from the floor (up to
+  17 rounds of the weighted shares at weight 1). In a full-build soak run
+  (`measure-soak`, seed 2) such a context delivered nothing for 213,530
+  cycles while it held LLR credit and a whole group. It is not a hang, but
+  the wait is long.
 - The rank threshold (a squared norm below 64) sits near the rounding noise,
   so with zero noise variance an exactly dependent column can be normalized
   from noise instead of being flagged deficient. Both models agree on the
