@@ -32,7 +32,8 @@ SYN_PNR_UNITS ?= jmd_ctx jmd_csr jmd_sched jmd_soft jmd_jobq jmd_ingress jmd_chs
 	jmd_page_pool jmd_egress_pack jmd_egress_out jmd_cmul jmd_lvl jmd_bmrg jmd_rsqrt \
 	jmd_sqrd_scalar jmd_sqrd_ctrl jmd_sqrd_lane jmd_sqrd_wb
 
-.PHONY: synth synth-report syn-stage pnr pnr-report gate-reset gate-reset-top
+.PHONY: synth synth-report syn-stage pnr pnr-report synth-reduced stitch-reduced gate-reset gate-reset-top \
+	gate-smoke
 
 # Full build: every unit, the level stage and the glue, then the table
 synth: $(SYN_UNITS:%=synth-%) synth-glue synth-report
@@ -69,33 +70,74 @@ $(SYN_UNITS:%=pnr-%) $(SYN_PARTS:%=pnr-%): pnr-%: FORCE
 $(SYN_UNITS:%=synth-reduced-%) $(SYN_PARTS:%=synth-reduced-%): synth-reduced-%: FORCE
 	syn/flow.sh synth $(SYN_WORK)/reduced-$* $* rtl/jmd_reduced.f "$(SYN_PARAMS_reduced_$*)"
 
-synth-reduced: FORCE
-	syn/flow.sh synth $(SYN_WORK)/reduced-top jmd_top rtl/jmd_reduced.f
+# Reduced build by parts
+# Every unit, every level stage and the glue of jmd_top are synthesized alone
+# with the same config and SDC, and syn/gate/stitch.py joins their netlists.
+# The stages differ in their row width, so each gets its own netlist.
+SYN_REDUCED_STAGES := 0 1 2 3 4 5 6 7
+SYN_REDUCED_UNITS := $(filter-out jmd_level,$(SYN_UNITS))
+SYN_REDUCED_PARTS := $(SYN_REDUCED_UNITS) $(SYN_REDUCED_STAGES:%=jmd_level_stage%) glue
+SYN_REDUCED_NETLIST = $(SYN_WORK)/reduced-top/jmd_top.v
+syn_part_top = $(if $(filter glue,$(1)),jmd_top,$(if $(filter jmd_level_stage%,$(1)),jmd_level,$(1)))
+syn_part_netlist = $(SYN_WORK)/reduced-$(1)/results/asap7/$(call syn_part_top,$(1))/base/1_2_yosys.v
+SYN_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+SYN_MACRO_MODELS := $(wildcard rtl/asap7/*.sv)
 
-# Gate-level reset
-# A netlist started from X in Icarus with the platform's cell models must
-# leave reset with every control output known. The whole reduced top is past
-# what synthesizes here in reasonable time, so gate-reset checks the units
-# that drive the top's control outputs from their own reduced netlists, and
-# gate-reset-top checks the reduced top once synth-reduced has been run.
+# Netlist $(1) from the part netlists that function $(2) names, with models $(3)
+syn_stitch = syn/gate/stitch.py --top rtl/jmd_top.sv --glue $(call $(2),glue) \
+	$(foreach unit,$(SYN_REDUCED_UNITS),--unit $(call $(2),$(unit))) \
+	$(foreach stage,$(SYN_REDUCED_STAGES),--stage $(stage)=$(call $(2),jmd_level_stage$(stage))) \
+	$(foreach model,$(3),--library $(model)) -o $(1)
+
+define syn_gate_require
+	@test -n "$$FLOW_HOME" || { echo "error: FLOW_HOME must name the OpenROAD flow" >&2; exit 1; }
+	@$(call require_file,$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v)
+	@$(call require_file,$(1))
+endef
+
+$(SYN_REDUCED_STAGES:%=synth-reduced-jmd_level_stage%): synth-reduced-jmd_level_stage%: FORCE
+	syn/flow.sh synth $(SYN_WORK)/reduced-jmd_level_stage$* jmd_level rtl/jmd_reduced.f "STAGE $*"
+
+synth-reduced-glue: FORCE
+	syn/flow.sh synth $(SYN_WORK)/reduced-glue jmd_top rtl/jmd_reduced.f "" "$(SYN_UNITS)"
+
+# Parts run SYN_JOBS at a time whatever JOBS is, to leave cores to other runs
+SYN_JOBS ?= 2
+
+synth-reduced: FORCE
+	$(MAKE) --no-print-directory JOBS=$(SYN_JOBS) $(SYN_REDUCED_PARTS:%=synth-reduced-%)
+	$(MAKE) --no-print-directory stitch-reduced
+
+stitch-reduced: FORCE
+	$(call syn_gate_require,rtl/jmd_top.sv)
+	mkdir -p $(dir $(SYN_REDUCED_NETLIST))
+	$(call syn_stitch,$(SYN_REDUCED_NETLIST),syn_part_netlist,$(SYN_CELL_MODELS) $(SYN_MACRO_MODELS))
+
+$(SYN_REDUCED_NETLIST):
+	@echo "error: $@ missing, run make synth-reduced" >&2
+	@exit 1
+
+# Gate-level checks
+# The platform's cell models and the macro models of rtl/asap7 stand in for
+# the library in Icarus. gate-reset starts each unit that drives a control
+# output of jmd_top from X, alone, and gate-reset-top the stitched netlist of
+# synth-reduced.
 SYN_GATE_UNITS := jmd_csr jmd_jobq jmd_ingress jmd_egress
 SYN_GATE_OUTPUTS_jmd_csr := o_s_awready o_s_wready o_s_bvalid o_s_arready o_s_rvalid o_irq
 SYN_GATE_OUTPUTS_jmd_jobq := o_m_arvalid o_m_rready
 SYN_GATE_OUTPUTS_jmd_ingress := o_smp_tready o_scr_valid
 SYN_GATE_OUTPUTS_jmd_egress := o_llr_tvalid o_lab_valid
-SYN_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
-	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-syn_netlist = $(SYN_WORK)/reduced-$(1)/results/asap7/$(1)/base/1_2_yosys.v
+SYN_GATE_TIMEOUT := 3600
 
 # Simulation $(1) of testbench $(4) from $(2) with netlist $(3), passing on a PASS line
 define syn_gate_run
-	@test -n "$$FLOW_HOME" || { echo "error: FLOW_HOME must name the OpenROAD flow" >&2; exit 1; }
+	$(call syn_gate_require,$(3))
 	@$(call require,iverilog)
-	@$(call require_file,$(3))
 	mkdir -p $(SYN_WORK)/gate
 	iverilog -g2012 -DJMD_REDUCED -s $(4) -o $(SYN_WORK)/gate/$(1) $(3) $(SYN_CELL_MODELS) \
 		-c rtl/asap7/asap7_models.f $(2)
-	vvp -n $(SYN_WORK)/gate/$(1) | tee $(SYN_WORK)/gate/$(1).log
+	timeout $(SYN_GATE_TIMEOUT) vvp -n $(SYN_WORK)/gate/$(1) | tee $(SYN_WORK)/gate/$(1).log
 	grep -qx PASS $(SYN_WORK)/gate/$(1).log && ! grep -q FAIL $(SYN_WORK)/gate/$(1).log \
 		|| { echo "error: $(1) failed" >&2; exit 1; }
 endef
@@ -103,11 +145,54 @@ endef
 gate-reset: $(SYN_GATE_UNITS:%=gate-reset-%)
 
 $(SYN_GATE_UNITS:%=gate-reset-%): gate-reset-%: FORCE
-	@$(call require_file,$(call syn_netlist,$*))
+	@$(call require_file,$(call syn_part_netlist,$*))
 	mkdir -p $(SYN_WORK)/gate
-	syn/gate/unit_reset_tb.py $(call syn_netlist,$*) $* "$(SYN_GATE_OUTPUTS_$*)" \
+	syn/gate/unit_reset_tb.py $(call syn_part_netlist,$*) $* "$(SYN_GATE_OUTPUTS_$*)" \
 		> $(SYN_WORK)/gate/tb_$*.sv
-	$(call syn_gate_run,$*,$(SYN_WORK)/gate/tb_$*.sv,$(call syn_netlist,$*),tb_unit_reset)
+	$(call syn_gate_run,$*,$(SYN_WORK)/gate/tb_$*.sv,$(call syn_part_netlist,$*),tb_unit_reset)
 
 gate-reset-top: FORCE
-	$(call syn_gate_run,jmd_top,rtl/jmd_pkg.sv syn/gate/tb_gate_reset.sv,$(SYN_WORK)/reduced-top/results/asap7/jmd_top/base/1_2_yosys.v,tb_gate_reset)
+	$(call syn_gate_run,jmd_top,rtl/jmd_pkg.sv syn/gate/tb_gate_reset.sv,$(SYN_REDUCED_NETLIST),tb_gate_reset)
+
+# Gate-level smoke test
+# Verilator would need near 20 GB for the reduced netlist with the cell
+# models, so each part netlist is first turned into generic gates by Yosys,
+# from the functions in the platform's Liberty files, and stitched again. The
+# harness of dv/harness/tb.mk is then built on it as build "gate". Lint and
+# style warnings are off because the unused bits of a netlist would flood them.
+SYN_CELL_LIBERTY = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_TT_nldm_2*.lib*)
+SYN_GENERIC_NETLIST = $(SYN_WORK)/gate/jmd_top_generic.v
+syn_generic_netlist = $(SYN_WORK)/gate/generic/$(1).v
+syn_generic_script = $(foreach lib,$(SYN_CELL_LIBERTY),read_liberty -ignore_miss_func $(lib);) \
+	read_verilog -sv -lib $(SYN_MACRO_MODELS); read_verilog $(call syn_part_netlist,$(1)); \
+	hierarchy -top $(call syn_part_top,$(1)); flatten; opt_clean -purge; write_verilog -noattr $(2)
+
+$(foreach part,$(SYN_REDUCED_PARTS),$(eval $(call syn_generic_netlist,$(part)): $(call syn_part_netlist,$(part))))
+
+$(SYN_REDUCED_PARTS:%=$(SYN_WORK)/gate/generic/%.v): $(SYN_WORK)/gate/generic/%.v: | $(SYN_REDUCED_NETLIST)
+	$(call syn_gate_require,$(call syn_part_netlist,$*))
+	@$(call require,yosys)
+	@test -n "$(SYN_CELL_LIBERTY)" || { echo "error: no Liberty files of the platform" >&2; exit 1; }
+	mkdir -p $(@D)
+	TMPDIR=/tmp yosys -q -l $(@:.v=.log) -p '$(call syn_generic_script,$*,$@)'
+
+$(SYN_GENERIC_NETLIST): $(SYN_REDUCED_NETLIST) $(SYN_REDUCED_PARTS:%=$(SYN_WORK)/gate/generic/%.v)
+	$(call syn_stitch,$@,syn_generic_netlist,$(SYN_MACRO_MODELS))
+
+FILELIST_gate = $(SYN_WORK)/gate/jmd_top.f
+TB_CDEFINE_gate := -DJMD_REDUCED
+TB_VFLAGS_gate := -Wno-lint -Wno-style
+TB_EXTRA_gate :=
+TB_COVERAGE_gate := 0
+
+$(SYN_WORK)/gate/jmd_top.f:
+	mkdir -p $(@D)
+	printf '%s\n' $(SYN_GENERIC_NETLIST) "-f rtl/asap7/asap7_models.f" > $@
+
+$(BUILD)/tb_gate/model/libVjmd_top.a: $(SYN_WORK)/gate/jmd_top.f $(SYN_GENERIC_NETLIST)
+
+$(BUILD)/tb_gate/runs/%.rc: $(BUILD)/tb_gate/tb FORCE
+	$(call top_run_file,gate)
+
+gate-smoke: $(BUILD)/tb_gate/runs/smoke.s$(SEED).rc
+	$(call top_verdict,$@)
