@@ -52,7 +52,10 @@ TB_CXXFLAGS := -std=gnu++17 -O1 -faligned-new -I$(TB_DIR) -Idv/model \
 # is removed and the build fails.
 TB_SPLIT_FLAGS := --output-split-cfuncs 2000 --output-groups 8
 
-$(BUILDS:%=$(BUILD)/tb_%/model/libVjmd_top.a): $(BUILD)/tb_%/model/libVjmd_top.a: $(TB_RTL) $(TB_COVER_FILES)
+# The gate-level build of syn/syn.mk links the same harness to a netlist.
+TB_BUILDS := $(BUILDS) gate
+
+$(TB_BUILDS:%=$(BUILD)/tb_%/model/libVjmd_top.a): $(BUILD)/tb_%/model/libVjmd_top.a: $(TB_RTL) $(TB_COVER_FILES)
 	@$(call require,verilator)
 	@$(call require_file,$(FILELIST_$*))
 	mkdir -p $(@D)
@@ -64,7 +67,7 @@ $(BUILDS:%=$(BUILD)/tb_%/model/libVjmd_top.a): $(BUILD)/tb_%/model/libVjmd_top.a
 	sha256sum --check --status $(@D)/sources.sha256 \
 		|| { rm -f $@; echo "error: a source changed during the build of $@" >&2; exit 1; }
 
-$(BUILDS:%=$(BUILD)/tb_%/tb): $(BUILD)/tb_%/tb: $(BUILD)/tb_%/model/libVjmd_top.a \
+$(TB_BUILDS:%=$(BUILD)/tb_%/tb): $(BUILD)/tb_%/tb: $(BUILD)/tb_%/model/libVjmd_top.a \
 		$(TB_DIR)/tb_main.cpp $(TB_COMMON_SOURCES) $(TB_HEADERS) dv/coverage/coverage_write.cpp
 	$(CXX) $(TB_CXXFLAGS) -I$(BUILD)/tb_$*/model $(TB_CDEFINE_$*) -DVM_COVERAGE=$(TB_COVERAGE_$*) -o $@ \
 		$(TB_DIR)/tb_main.cpp $(TB_COMMON_SOURCES) $(TB_EXTRA_$*) \
