@@ -155,17 +155,19 @@ gate-reset-top: FORCE
 	$(call syn_gate_run,jmd_top,rtl/jmd_pkg.sv syn/gate/tb_gate_reset.sv,$(SYN_REDUCED_NETLIST),tb_gate_reset)
 
 # Gate-level smoke test
-# Verilator would need near 20 GB for the reduced netlist with the cell
-# models, so each part netlist is first turned into generic gates by Yosys,
-# from the functions in the platform's Liberty files, and stitched again. The
-# harness of dv/harness/tb.mk is then built on it as build "gate". Lint and
-# style warnings are off because the unused bits of a netlist would flood them.
+# Verilator cannot take the reduced netlist as it is here: with the cell models
+# it would need about 19 GB (scaled from jmd_egress), and as generic gates it
+# passed 9 GB. So Yosys turns each part netlist into generic logic from the
+# functions in the platform's Liberty files, ABC maps that logic exactly onto
+# 6-input lookup tables (five times fewer nodes in jmd_csr), and the parts are
+# stitched again. The harness of dv/harness/tb.mk is built on it as "gate".
+# Lint and style warnings are off because a netlist's unused bits flood them.
 SYN_CELL_LIBERTY = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_TT_nldm_2*.lib*)
 SYN_GENERIC_NETLIST = $(SYN_WORK)/gate/jmd_top_generic.v
 syn_generic_netlist = $(SYN_WORK)/gate/generic/$(1).v
 syn_generic_script = $(foreach lib,$(SYN_CELL_LIBERTY),read_liberty -ignore_miss_func $(lib);) \
 	read_verilog -sv -lib $(SYN_MACRO_MODELS); read_verilog $(call syn_part_netlist,$(1)); \
-	hierarchy -top $(call syn_part_top,$(1)); flatten; opt_clean -purge; write_verilog -noattr $(2)
+	hierarchy -top $(call syn_part_top,$(1)); flatten; abc -lut 6; opt_clean -purge; write_verilog -noattr $(2)
 
 $(foreach part,$(SYN_REDUCED_PARTS),$(eval $(call syn_generic_netlist,$(part)): $(call syn_part_netlist,$(part))))
 
@@ -185,8 +187,7 @@ TB_VFLAGS_gate := -Wno-lint -Wno-style
 TB_EXTRA_gate :=
 TB_COVERAGE_gate := 0
 
-$(SYN_WORK)/gate/jmd_top.f:
-	mkdir -p $(@D)
+$(SYN_WORK)/gate/jmd_top.f: $(SYN_GENERIC_NETLIST)
 	printf '%s\n' $(SYN_GENERIC_NETLIST) "-f rtl/asap7/asap7_models.f" > $@
 
 $(BUILD)/tb_gate/model/libVjmd_top.a: $(SYN_WORK)/gate/jmd_top.f $(SYN_GENERIC_NETLIST)

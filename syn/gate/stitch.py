@@ -159,10 +159,9 @@ def rewrite_glue(glue, parts):
         parameters = {}
         if instance.group(2) == "#(":
             for line in lines_in:
-                parameter = re.match(r"\s*\.(\w+)\((\d+)'([bd])([0-9]+)\),?\s*$", line)
+                parameter = re.match(r"\s*\.(\w+)\((.*)\),?\s*$", line)
                 if parameter:
-                    base = 2 if parameter.group(3) == "b" else 10
-                    parameters[parameter.group(1)] = int(parameter.group(4), base)
+                    parameters[parameter.group(1)] = parameter.group(2)
                     continue
                 header = re.match(r"\s*\)\s*(\\\S+|[A-Za-z_][\w$]*)\s*\(\s*$", line)
                 if not header:
@@ -172,9 +171,14 @@ def rewrite_glue(glue, parts):
         else:
             name = instance.group(3)
         if kind == "jmd_level":
-            if "STAGE" not in parameters:
-                fail(f"glue: level instance {name} has no STAGE")
-            kind = f"jmd_level_stage{parameters['STAGE']}"
+            stage = re.fullmatch(r"\d+'([bdh])([0-9a-fA-F]+)|(\d+)", parameters.get("STAGE", ""))
+            if not stage:
+                fail(f"glue: level instance {name} has no constant STAGE")
+            if stage.group(3):
+                value = int(stage.group(3))
+            else:
+                value = int(stage.group(2), {"b": 2, "d": 10, "h": 16}[stage.group(1)])
+            kind = f"jmd_level_stage{value}"
         if kind not in parts:
             fail(f"glue: black box {kind} ({name}) has no netlist")
         if kind in used:
@@ -280,6 +284,7 @@ def main():
         for part in parts.values():
             out.writelines(part.lines)
     os.replace(partial, args.output)
+
     cells = sum(1 for module in all_modules for line in module.lines if INSTANCE.match(line))
     print(f"stitch: jmd_top with {len(used)} black boxes filled, {len(parts)} netlists, "
           f"{cells} instances, written to {args.output}")
