@@ -37,6 +37,8 @@ TB_VFLAGS_reduced :=
 # Both builds carry the latency monitor, which reports every group's issue to
 # last LLR beat latency to the harness (dv/tb/tb_latency.cpp)
 TB_MONITOR_FILES := $(TB_DIR)/tb_latency_monitor.sv
+TB_MONITOR_full := $(TB_MONITOR_FILES)
+TB_MONITOR_reduced := $(TB_MONITOR_FILES)
 
 TB_EXTRA_full := dv/coverage/coverage_write.cpp
 TB_EXTRA_reduced :=
@@ -57,13 +59,16 @@ TB_CXXFLAGS := -std=gnu++17 -O1 -faligned-new -I$(TB_DIR) -Idv/model \
 # is removed and the build fails.
 TB_SPLIT_FLAGS := --output-split-cfuncs 2000 --output-groups 8
 
-$(BUILDS:%=$(BUILD)/tb_%/model/libVjmd_top.a): $(BUILD)/tb_%/model/libVjmd_top.a: $(TB_RTL) $(TB_COVER_FILES) \
+# The gate-level build of syn/syn.mk links the same harness to a netlist.
+TB_BUILDS := $(BUILDS) gate
+
+$(TB_BUILDS:%=$(BUILD)/tb_%/model/libVjmd_top.a): $(BUILD)/tb_%/model/libVjmd_top.a: $(TB_RTL) $(TB_COVER_FILES) \
 		$(TB_MONITOR_FILES)
 	@$(call require,verilator)
 	@$(call require_file,$(FILELIST_$*))
 	mkdir -p $(@D)
 	sha256sum $(TB_RTL) $(TB_COVER_FILES) $(TB_MONITOR_FILES) > $(@D)/sources.sha256
-	verilator --cc $(VERILATOR_SIM_FLAGS) $(TB_SPLIT_FLAGS) -f $(FILELIST_$*) $(TB_VFLAGS_$*) $(TB_MONITOR_FILES) \
+	verilator --cc $(VERILATOR_SIM_FLAGS) $(TB_SPLIT_FLAGS) -f $(FILELIST_$*) $(TB_VFLAGS_$*) $(TB_MONITOR_$*) \
 		--top-module $(TOP) \
 		--Mdir $(@D) > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 	$(MAKE) -C $(@D) -f V$(TOP).mk OPT_FAST=-O1 OPT_SLOW=-O0 >> $(@D)/build.log 2>&1 \
@@ -71,7 +76,7 @@ $(BUILDS:%=$(BUILD)/tb_%/model/libVjmd_top.a): $(BUILD)/tb_%/model/libVjmd_top.a
 	sha256sum --check --status $(@D)/sources.sha256 \
 		|| { rm -f $@; echo "error: a source changed during the build of $@" >&2; exit 1; }
 
-$(BUILDS:%=$(BUILD)/tb_%/tb): $(BUILD)/tb_%/tb: $(BUILD)/tb_%/model/libVjmd_top.a \
+$(TB_BUILDS:%=$(BUILD)/tb_%/tb): $(BUILD)/tb_%/tb: $(BUILD)/tb_%/model/libVjmd_top.a \
 		$(TB_DIR)/tb_main.cpp $(TB_COMMON_SOURCES) $(TB_HEADERS) dv/coverage/coverage_write.cpp
 	$(CXX) $(TB_CXXFLAGS) -I$(BUILD)/tb_$*/model $(TB_CDEFINE_$*) -DVM_COVERAGE=$(TB_COVERAGE_$*) -o $@ \
 		$(TB_DIR)/tb_main.cpp $(TB_COMMON_SOURCES) $(TB_EXTRA_$*) \
