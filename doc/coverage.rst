@@ -106,9 +106,9 @@ file                         lines                branches
 ``jmd_bmrg.sv``              100.00 % (55/55)     100.00 % (34/34)
 ``jmd_chst.sv``              100.00 % (32/32)     100.00 % (2/2)
 ``jmd_chst_bank.sv``         100.00 % (13/13)     100.00 % (18/18)
-``jmd_csr.sv``               100.00 % (106/106)   98.33 % (59/60)
+``jmd_csr.sv``               100.00 % (107/107)   100.00 % (60/60)
 ``jmd_csr_axil.sv``          100.00 % (12/12)     100.00 % (20/20)
-``jmd_ctx.sv``               100.00 % (71/71)     91.67 % (22/24)
+``jmd_ctx.sv``               100.00 % (71/71)     95.83 % (23/24)
 ``jmd_egress.sv``            100.00 % (137/137)   100.00 % (84/84)
 ``jmd_egress_out.sv``        100.00 % (52/52)     100.00 % (22/22)
 ``jmd_egress_pack.sv``       100.00 % (26/26)     100.00 % (36/36)
@@ -116,15 +116,15 @@ file                         lines                branches
 ``jmd_ingress_credit.sv``    100.00 % (53/53)     92.86 % (13/14)
 ``jmd_ingress_rx.sv``        100.00 % (17/17)     95.00 % (19/20)
 ``jmd_jobq.sv``              100.00 % (22/22)     100.00 % (14/14)
-``jmd_jobq_ctx.sv``          100.00 % (33/33)     100.00 % (54/54)
+``jmd_jobq_ctx.sv``          100.00 % (36/36)     100.00 % (56/56)
 ``jmd_lvl.sv``               100.00 % (163/163)   100.00 % (38/38)
 ``jmd_merge_cell.sv``        no line points       100.00 % (4/4)
 ``jmd_page_pool.sv``         100.00 % (21/21)     100.00 % (18/18)
 ``jmd_rot.sv``               96.97 % (64/66)      100.00 % (20/20)
 ``jmd_rsqrt.sv``             100.00 % (12/12)     95.83 % (23/24)
 ``jmd_rsqrt_table.sv``       100.00 % (581/581)   no branch points
-``jmd_sched.sv``             98.04 % (150/153)    96.67 % (58/60)
-``jmd_sched_share.sv``       94.74 % (72/76)      87.50 % (28/32)
+``jmd_sched.sv``             98.04 % (150/153)    100.00 % (60/60)
+``jmd_sched_share.sv``       94.74 % (72/76)      100.00 % (32/32)
 ``jmd_soft.sv``              100.00 % (77/77)     94.00 % (47/50)
 ``jmd_sqrd.sv``              95.24 % (60/63)      100.00 % (56/56)
 ``jmd_sqrd_ctrl.sv``         100.00 % (156/156)   97.92 % (47/48)

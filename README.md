@@ -76,8 +76,9 @@ jobs at a time as `nproc` gives, unless `JOBS` is set, and prints the output of
 each job in one piece. The full-build harness library carries the coverage
 points, so `make coverage` reads the runs of `make test` instead of building
 and running the design again. On a clean clone with an empty HOME, `.ci/run`
-took 479 s on the eight-core machine it was measured on. A machine with fewer
-cores runs fewer jobs at a time and takes longer (not measured). Other targets:
+took 988 s on the eight-core machine it was measured on, while two layout
+runs shared the machine. A machine with fewer cores runs fewer jobs at a time
+and takes longer (not measured). Other targets:
 
 | target | what it does |
 | --- | --- |
@@ -86,8 +87,11 @@ cores runs fewer jobs at a time and takes longer (not measured). Other targets:
 | `make mutants` | runs the mutant table |
 | `make synth` | synthesis and slow-corner timing of every unit of the full build |
 | `make syn-stage` | synthesis and slow-corner timing of one level stage |
-| `make pnr` | layout of the reduced build, unit by unit, at both corners |
-| `make gate-reset` | reduced netlists started from X in Icarus, control outputs known in reset |
+| `make pnr` | layout of the reduced build, part by part, at both corners |
+| `make gate-reset` | reduced netlists of four units started from X in Icarus, control outputs known in reset |
+| `make synth-reduced` | reduced build synthesized by parts and stitched into one netlist |
+| `make gate-reset-top`, `make gate-smoke` | the stitched netlist from X in Icarus, and the smoke test of the C++ harness on it |
+| `make measure-soak`, `make measure-release` | long soak runs over several seeds, and the ring index wrap test |
 | `make coverage` | line, branch and cover-point coverage of the top-level tests |
 | `make formal` | SymbiYosys proofs at small sizes and the same properties as SVA in Verilator |
 | `make measure-latency`, `make measure-rate`, `make measure-isolation` | print the latency, rate and isolation figures of their tests |
@@ -95,9 +99,9 @@ cores runs fewer jobs at a time and takes longer (not measured). Other targets:
 `make lint` runs Verilator -Wall and slang on both builds and checks that
 every RTL file is in Verible's format. Verilator 5.052, slang, Yosys,
 SymbiYosys with Yices and Bitwuzla, Verible, g++ and Python 3 with NumPy are
-needed. The OpenROAD flow with ASAP7 is needed
-for `make synth`, `make syn-stage`, `make pnr` and `make gate-reset`, and Icarus
-for `make gate-reset`.
+needed. The OpenROAD flow with ASAP7 is needed for `make synth`,
+`make syn-stage`, `make synth-reduced`, `make pnr` and the gate-level
+targets, and Icarus for `make gate-reset` and `make gate-reset-top`.
 
 ## Measured results
 
@@ -123,7 +127,7 @@ vector completions), the test says so in its output.
 | level stage latency (lvl and bmrg) | 18 cycles | 16 cycles (15 in the reduced build) | `test-lvl` |
 | fixed-point SER gap at SER 1e-2, 8 x 16, 64QAM, K 16, i.i.d. Rayleigh | 0.2 dB | 0.001 dB | `accuracy` |
 | the same on the coupled-beam channel of `doc/model.rst` | 0.2 dB | 0.001 dB | `accuracy` |
-| RTL line and branch coverage, top-level tests, and the test plan's cover points | 90%, every point | 98.90% lines, 98.16% branches, 9 of 9 points and 63 of 63 mode bins | `coverage` |
+| RTL line and branch coverage, top-level tests, and the test plan's cover points | 90%, every point | 98.90% lines, 98.98% branches, 9 of 9 points and 63 of 63 mode bins | `coverage` |
 | proofs at small sizes | every proof decided | 16 proofs, all unbounded (PDR or k-induction), see `doc/formal.rst` | `formal` |
 | deliberate one-line RTL faults of `dv/mutants/mutants.tsv` | 30 rows, each killed or shown equivalent, at most two waived | 30 rows: 26 killed (9 by an RTL assertion, 17 by a testbench check), M24 and M28 equivalent, M18 and M30 waived | `mutants` |
 | full build, every unit synthesized alone, slow corner, 400 MHz | no negative setup slack | no unit negative, worst +493.4 ps (`jmd_sqrd`), see the synthesis table | `synth` |
@@ -156,9 +160,9 @@ tree until placement.
 
 | unit | cells | area (um^2, macros included) | worst setup slack | make target |
 | --- | --- | --- | --- | --- |
-| `jmd_csr` | 31,379 | 3,792.1 | +1457.7 ps | `synth-jmd_csr` |
-| `jmd_ctx` | 18,521 | 2,537.4 | +1720.0 ps | `synth-jmd_ctx` |
-| `jmd_jobq` | 48,352 (10 macros) | 9,391.0 | +1340.5 ps | `synth-jmd_jobq` |
+| `jmd_csr` | 29,906 | 3,670.8 | +1554.7 ps | `synth-jmd_csr` |
+| `jmd_ctx` | 18,307 | 2,520.1 | +1739.4 ps | `synth-jmd_ctx` |
+| `jmd_jobq` | 48,246 (10 macros) | 9,372.7 | +1296.7 ps | `synth-jmd_jobq` |
 | `jmd_sqrd` | 336,930 | 43,847.8 | +493.4 ps | `synth-jmd_sqrd` |
 | `jmd_chst` | 117,890 (23 macros) | 52,035.2 | +1361.4 ps | `synth-jmd_chst` |
 | `jmd_sched` | 43,406 | 5,041.6 | +1241.6 ps | `synth-jmd_sched` |
@@ -167,34 +171,100 @@ tree until placement.
 | `jmd_level`, stage 15 (one of 16) | 175,797 | 21,553.8 | +655.0 ps | `syn-stage` |
 | `jmd_soft` | 36,985 | 4,283.5 | +748.6 ps | `synth-jmd_soft` |
 | `jmd_egress` | 83,788 (4 macros) | 21,100.0 | +1328.8 ps | `synth-jmd_egress` |
-| `jmd_top` glue | 1 | 0.4 | +2274.0 ps | `synth-glue` |
-| connections between units | 148 pairs | | 0 failing, worst +451.8 ps | `synth-report` |
+| `jmd_top` glue | 2 | 0.5 | +2246.8 ps | `synth-glue` |
+| connections between units | 147 pairs | | 0 failing, worst +451.8 ps | `syn/ports.py` on the rows' timing reports |
 
-The rows were synthesized from trees whose RTL of that unit equals this one,
-except for one simulation-only assertion in `jmd_bmrg`. Counting stage 15,
-the largest, sixteen times, the full build is at most about 3.8 million
-cells (stage 0 alone is about 92,000).
+The `jmd_csr`, `jmd_ctx`, `jmd_jobq` and glue rows were synthesized from
+this tree. The other rows come from earlier runs of the same targets, on
+trees whose RTL of that unit differs from this one only in comments,
+formatting and simulation-only assertions (the `jmd_chst` and `jmd_sched`
+runs were repeated on one such tree with identical results). One
+`make synth` of the whole list on this tree was started and stopped after
+two and a half hours, with `jmd_sqrd` unfinished, because the machine was
+shared with the layout runs. Counting stage 15, the largest, sixteen times,
+the full build is at most about 3.8 million cells (stage 0 alone is about
+92,000).
+
+`make synth-reduced` synthesizes the reduced build by parts with the same
+config and SDC: every unit, each of the eight level stages (`jmd_level` with
+STAGE 0 to 7, whose rows differ) and the glue of `jmd_top` with the units as
+black boxes. `syn/gate/stitch.py` renames the stages (for example
+`jmd_level_stage3`), checks that every black box gets exactly one netlist
+whose ports match the glue bit for bit, that no module is defined twice and
+that every cell and macro has a model, and writes one netlist of about
+796,000 instances whose top has the RTL's ports. Two checks run on it.
+
+* `make gate-reset-top` starts it from X in Icarus with the platform's cell
+  models. The thirteen outputs that the interface holds low in reset are low
+  from the first edge and known throughout, and `o_scr_clear`, which is not
+  reset and is defined only with `o_scr_valid`, is known whenever
+  `o_scr_valid` is high.
+* `make gate-smoke` runs the smoke test of the C++ harness on the same
+  netlist. Verilator cannot take the netlist with the cell models in 24 GB,
+  so each part is first turned into logic from the Liberty functions and
+  mapped exactly onto 6-input lookup tables by Yosys and ABC. That model is
+  two-state, so X is checked only by the Icarus run.
+
+`make gate-smoke` passes on this tree (696 cycles, the same count as the RTL
+run). The gate-level model took about 18 minutes and 3.2 GB to build, and it
+also passed the other 13 reduced-build top-level tests at seed 1 when run by
+hand on the netlist of the tree before the register-timing change of
+`jmd_csr`, `jmd_ctx` and `jmd_jobq_ctx`. `make gate-reset-top` passed on
+that netlist (2,219 cycles, 1,596 s, 8.1 GB to compile in Icarus). Its run
+on this tree's netlist had not finished.
+
+`make gate-reset` checks the reduced netlists of the four units that drive
+the top's control outputs (`jmd_csr`, `jmd_jobq`, `jmd_ingress`,
+`jmd_egress`) alone in the same way, in seconds. It passes.
 
 `make pnr` takes the reduced build (Nr 8, Nt 4, K 8, four contexts) through
-placement and routing unit by unit, because the whole reduced top is far past
-what routes in 24 GB. A unit of more than 40,000 cells in the reduced build
-(`jmd_egress` 47,015, `jmd_chst` 44,263, `jmd_level` 63,779, `jmd_rot` 73,271,
-`jmd_sqrd` 90,818) is laid out as its submodules. A layout passes when every
-net is routed, the router reports no DRC violation and no setup or hold slack
-is negative at either corner (`CORNERS = WC BC`).
+placement and routing part by part, because the whole reduced top is far
+past what routes in 24 GB. A layout passes when every net is routed, the
+router reports no DRC violation and no setup or hold slack is negative at
+either corner (`CORNERS = WC BC`). A part without a clock port
+(`jmd_sqrd_wb`) is timed against a virtual clock with the same port budgets.
+The SDC has no timing exceptions.
 
-| unit (reduced build) | cells | utilization | WC setup / hold | BC setup / hold | DRC | unrouted | make target |
-| --- | --- | --- | --- | --- | --- | --- | --- |
-| `jmd_ctx` | 5,140 | 42.0% | +1505.3 / +36.4 ps | +1963.4 / +32.9 ps | 0 | 0 | `pnr-jmd_ctx` |
-| `jmd_csr` | 8,542 | 44.9% | +1399.9 / +53.0 ps | +1943.7 / +41.5 ps | 0 | 0 | `pnr-jmd_csr` |
-| `jmd_sched` | 11,927 | 40.9% | +1078.3 / +45.7 ps | +1689.9 / +36.4 ps | 0 | 0 | `pnr-jmd_sched` |
-| `jmd_jobq` | 14,807 | 42.3% | +1239.4 / +37.9 ps | +1814.8 / +2.0 ps | 0 | 0 | `pnr-jmd_jobq` |
-| `jmd_soft` | 14,570 | 40.1% | +588.2 / +22.1 ps | +1417.4 / +1.3 ps | 0 | 0 | `pnr-jmd_soft` |
+A unit of more than 40,000 cells in the reduced build is laid out as its
+submodules, and the logic it holds around them is not laid out. The table
+below says how much of each unit that covers.
 
-`make gate-reset` starts the reduced netlists of the four units that drive the
-top's control outputs (`jmd_csr`, `jmd_jobq`, `jmd_ingress`, `jmd_egress`)
-from X in Icarus with the platform's cell models and checks that every valid,
-ready and interrupt output is known from the first reset edge. It passes.
+| unit (reduced build) | cells | laid out as | cells not laid out |
+| --- | --- | --- | --- |
+| `jmd_sqrd` | 90,818 | `jmd_rsqrt`, `jmd_sqrd_scalar`, `jmd_sqrd_ctrl`, `jmd_sqrd_wb`, `jmd_sqrd_lane` (x4), `jmd_sqrd_tree` (x3) | about 27,000 (the working matrix, operand steering and accumulators of `jmd_sqrd_dp`) |
+| `jmd_rot` | 73,271 | `jmd_cmul` (x8) | about 9,400 |
+| `jmd_level` | 63,779 | `jmd_lvl` and `jmd_bmrg` at stage 7 (no logic of its own) | `jmd_lvl` (44,542), not laid out yet |
+| `jmd_egress` | 47,015 | `jmd_egress_pack`, `jmd_egress_out`, `jmd_page_pool` | about 30,600 (the word stores, page chains and reservation) |
+| `jmd_chst` | 44,263 | whole, planned | all of it, not laid out yet |
+
+Cell counts of parts are from `make synth-reduced-<part>`, and a unit's own
+logic is its count less its parts', so those are estimates.
+
+| part (reduced build) | cells | utilization | WC setup / hold | BC setup / hold | DRC | unrouted | laid out from | make target |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `jmd_sched` | 11,927 | 40.9% | +1078.3 / +45.7 ps | +1689.9 / +36.4 ps | 0 | 0 | an earlier tree | `pnr-jmd_sched` |
+| `jmd_soft` | 14,570 | 40.1% | +588.2 / +22.1 ps | +1417.4 / +1.3 ps | 0 | 0 | an earlier tree | `pnr-jmd_soft` |
+| `jmd_bmrg`, stage 7 | 25,918 | 40.9% | +386.6 / +60.7 ps | +1445.7 / +33.6 ps | 0 | 0 | c903d59 | `pnr-jmd_bmrg` |
+| `jmd_cmul` | 7,869 | 40.1% | +751.6 / +48.1 ps | +1574.7 / +37.9 ps | 0 | 0 | 6c6970e | `pnr-jmd_cmul` |
+| `jmd_rsqrt` | 3,530 | 39.6% | +832.3 / +59.8 ps | +1714.5 / +41.2 ps | 0 | 0 | 6c6970e | `pnr-jmd_rsqrt` |
+| `jmd_sqrd_scalar` | 4,842 | 41.6% | +1179.8 / +42.8 ps | +1895.6 / +33.9 ps | 0 | 0 | 6c6970e | `pnr-jmd_sqrd_scalar` |
+| `jmd_sqrd_ctrl` | 1,434 | 42.6% | +1472.4 / +16.0 ps | +1950.5 / +16.0 ps | 0 | 0 | 6c6970e | `pnr-jmd_sqrd_ctrl` |
+| `jmd_sqrd_wb` | 6,854 | 13.2% | +973.3 / +92.1 ps | +1647.3 / +54.3 ps | 0 | 0 | bce2f1e | `pnr-jmd_sqrd_wb` |
+| `jmd_sqrd_tree` | 1,272 | 46.3% | +1718.3 / +54.6 ps | +2043.6 / +41.2 ps | 0 | 0 | 6c6970e | `pnr-jmd_sqrd_tree` |
+| `jmd_page_pool`, as in `jmd_egress` | 1,830 | 40.7% | +1515.2 / +78.7 ps | +1957.3 / +44.7 ps | 0 | 0 | 6c6970e | `pnr-jmd_page_pool` |
+The "laid out from" column names the commit of each run. The RTL of every
+part listed equals this tree's except in comments, formatting and
+simulation-only assertions (`jmd_sched` and `jmd_soft` were laid out on an
+earlier tree with the same check). Since those runs, only `jmd_csr`,
+`jmd_ctx`, `jmd_jobq_ctx` and the glue of `jmd_top` have changed in logic.
+
+Not laid out: `jmd_csr`, `jmd_ctx` and `jmd_jobq` on this tree (they passed on
+the tree before their register-timing change, and their runs on this tree
+had not finished), `jmd_ingress` (in detailed routing after more than three
+hours), `jmd_egress_pack`, `jmd_egress_out` and `jmd_sqrd_lane` (started
+late), `jmd_lvl` and `jmd_chst` (about 44,000 cells each, which would not
+finish in the time left), and the own logic of `jmd_egress`, `jmd_rot` and
+`jmd_sqrd_dp` in the table above.
 
 ## Known issues
 
@@ -229,15 +299,19 @@ feature, with its reason.
 - Mutants M24 and M28 are shown equivalent by a SymbiYosys proof and a Yosys
   netlist comparison, not by eqy, which did not finish on these modules.
   M18 and M30 are waived because their saturation bounds are never reached.
-- `make pnr` has laid out only `jmd_ctx`, `jmd_csr`, `jmd_jobq`, `jmd_sched`
-  and `jmd_soft` (all pass). `jmd_csr` changed after its layout and was
-  synthesized again but not laid out again. `jmd_ingress` and the submodules of `jmd_egress`, `jmd_chst`, `jmd_level`, `jmd_rot` and
-  `jmd_sqrd` have not been laid out, so the release check of the layout is
-  not met.
-- The reduced top was not synthesized as a whole (stopped after an hour in
-  Yosys), so no top-level test has run on a netlist. `make gate-reset` checks
-  the four units that drive the control outputs instead, and
-  `make gate-reset-top` has never run.
+- `make pnr` is incomplete, so the release check of the layout is not met.
+  Every part laid out passes, but the parts listed as not laid out under
+  "Synthesis and layout" have no layout on this tree, and neither does the
+  logic that `jmd_egress`, `jmd_rot` and `jmd_sqrd_dp` hold around their
+  submodules (about 67,000 cells of the reduced build). `jmd_lvl` and
+  `jmd_chst` are each just over the 40,000 cells that a run should hold, and
+  `jmd_lvl` has no submodules to split it by.
+- `make synth` was not run to the end on this tree (see "Synthesis and
+  layout"), so its table combines runs of this tree and of trees whose RTL
+  differs only in comments and simulation-only code.
+- `make gate-reset-top` passed on the netlist of the tree before the last
+  register-timing change, and its run on this tree had not finished. The
+  gate-level smoke model is two-state, so it does not check X.
 - The synthesized flip-flops show about 100 ps clock to output at the slow
   corner, against the 65 ps that each unit's port budget assumes.
   `syn/ports.py` uses the measured figure, but a unit timed alone does not.
