@@ -131,7 +131,8 @@ vector completions), the test says so in its output.
 | proofs at small sizes | every proof decided | 16 proofs, all unbounded (PDR or k-induction), see `doc/formal.rst` | `formal` |
 | deliberate one-line RTL faults of `dv/mutants/mutants.tsv` | 30 rows, each killed or shown equivalent, at most two waived | 30 rows: 26 killed (9 by an RTL assertion, 17 by a testbench check), M24 and M28 equivalent, M18 and M30 waived | `mutants` |
 | full build, every unit synthesized alone, slow corner, 400 MHz | no negative setup slack | no unit negative, worst +493.4 ps (`jmd_sqrd`), see the synthesis table | `synth` |
-| reduced build laid out unit by unit, 400 MHz, WC and BC | every net routed, no DRC, no negative setup or hold slack | met by `jmd_ctx`, `jmd_csr`, `jmd_jobq`, `jmd_sched` and `jmd_soft`, the other units not laid out yet | `pnr` |
+| reduced build laid out part by part, 400 MHz, WC and BC | every net routed, no DRC, no negative setup or hold slack | met by the 10 parts of the layout table, worst WC setup +386.6 ps (`jmd_bmrg`); the other parts not laid out on this tree (see known issues) | `pnr` |
+| reduced netlist, synthesized by parts and stitched | one top-level test passes, control outputs known from X | `smoke` passes; reset from X passed on the tree before the last register-timing change | `gate-smoke`, `gate-reset-top` |
 
 The scheduler's own testbench gives the same targets with behavioural
 neighbours (`test-sched`): 25.22% worst window for one committed context,
