@@ -572,7 +572,6 @@ jmd_soft
    output soft_vec_t             o_vec
 
 ``o_vec.llr[n]`` is LLR ``n`` of the vector in stream order, the rest zero.
-Latency at most 8 cycles.
 
 ``jmd_soft`` reads the soft store in the cycle of ``i_valid``, with
 ``o_soft_rd_last`` equal to ``i_tag.blk_last``, and keeps the parameters it
