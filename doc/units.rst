@@ -694,7 +694,8 @@ jmd_ctx
    output logic [NUM_CTX-1:0]    o_evt_reset_done,
    output logic [NUM_CTX-1:0]    o_evt_drain_done,
    // statistics
-   input  logic                  i_stat_drop, i_stat_proto,
+   input  logic                  i_stat_drop,
+   input  logic                  i_stat_proto,
    input  logic [CTX_W-1:0]      i_stat_ctx,
    input  logic                  i_stat_vec,
    input  logic [CTX_W-1:0]      i_stat_vec_ctx,
