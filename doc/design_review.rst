@@ -115,7 +115,8 @@ Findings
    * - 14
      - Sixteen 5-page egress reserves against a 64-page pool.
      - minor
-     - A reserve write that would sum past the pool is ignored.
+     - A reserve write that would sum past the pool is refused with
+       ``EVENT.RSV_ERR``, and the old reserve stays.
      - ``test-csr`` checks the pool-sum rule and passes.
    * - 15
      - The search applied R to odd-integer symbols while the MMSE extension
