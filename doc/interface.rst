@@ -325,8 +325,8 @@ Context registers
 ~~~~~~~~~~~~~~~~~
 
 Context ``c`` has its registers at ``0x100 + 0x80 c``. Fields marked "while
-disabled" are written only when the context is DISABLED; otherwise the write is
-ignored.
+disabled" are written only while the context is DISABLED, and a write to them
+in any other state is ignored.
 
 ======= ============ ==== =============================================================
 offset  name         type fields

@@ -355,8 +355,9 @@ jmd_chst
    input  logic                  i_soft_rd_last,
    output soft_par_t             o_soft_rd_data
 
-Write data layout per store: ``Q^H`` half as above; a row store entry is
-``r_row_t`` packed into the low bits; the soft store entry is ``soft_par_t``.
+A ``Q^H`` write carries one half in the layout above. A row store entry is
+``r_row_t`` packed into the low bits, and the soft store entry is
+``soft_par_t``.
 
 Read data comes one cycle after the read and then holds until the same
 store's next read, whatever writes happen in between. ``jmd_rot`` relies on
