@@ -357,8 +357,9 @@ jmd_chst
    input  logic                  i_soft_rd_last,
    output soft_par_t             o_soft_rd_data
 
-Write data layout per store: ``Q^H`` half as above; a row store entry is
-``r_row_t`` packed into the low bits; the soft store entry is ``soft_par_t``.
+A ``Q^H`` write carries one half in the layout above. A row store entry is
+``r_row_t`` packed into the low bits, and the soft store entry is
+``soft_par_t``.
 
 Read data comes one cycle after the read and then holds until the same
 store's next read, whatever writes happen in between. ``jmd_rot`` relies on
@@ -574,7 +575,6 @@ jmd_soft
    output soft_vec_t             o_vec
 
 ``o_vec.llr[n]`` is LLR ``n`` of the vector in stream order, the rest zero.
-Latency at most 8 cycles.
 
 ``jmd_soft`` reads the soft store in the cycle of ``i_valid``, with
 ``o_soft_rd_last`` equal to ``i_tag.blk_last``, and keeps the parameters it
@@ -697,7 +697,8 @@ jmd_ctx
    output logic [NUM_CTX-1:0]    o_evt_reset_done,
    output logic [NUM_CTX-1:0]    o_evt_drain_done,
    // statistics
-   input  logic                  i_stat_drop, i_stat_proto,
+   input  logic                  i_stat_drop,
+   input  logic                  i_stat_proto,
    input  logic [CTX_W-1:0]      i_stat_ctx,
    input  logic                  i_stat_vec,
    input  logic [CTX_W-1:0]      i_stat_vec_ctx,
