@@ -131,8 +131,8 @@ vector completions), the test says so in its output.
 | proofs at small sizes | every proof decided | 16 proofs, all unbounded (PDR or k-induction), see `doc/formal.rst` | `formal` |
 | deliberate one-line RTL faults of `dv/mutants/mutants.tsv` | 30 rows, each killed or shown equivalent, at most two waived | 30 rows: 26 killed (9 by an RTL assertion, 17 by a testbench check), M24 and M28 equivalent, M18 and M30 waived | `mutants` |
 | full build, every unit synthesized alone, slow corner, 400 MHz | no negative setup slack | no unit negative, worst +493.4 ps (`jmd_sqrd`), see the synthesis table | `synth` |
-| reduced build laid out part by part, 400 MHz, WC and BC | every net routed, no DRC, no negative setup or hold slack | met by the 10 parts of the layout table, worst WC setup +386.6 ps (`jmd_bmrg`); the other parts not laid out on this tree (see known issues) | `pnr` |
-| reduced netlist, synthesized by parts and stitched | one top-level test passes, control outputs known from X | `smoke` passes; reset from X passed on the tree before the last register-timing change | `gate-smoke`, `gate-reset-top` |
+| reduced build laid out part by part, 400 MHz, WC and BC | every net routed, no DRC, no negative setup or hold slack | met by the 12 parts of the layout table, worst WC setup +386.6 ps (`jmd_bmrg`); the other parts not laid out on this tree (see known issues) | `pnr` |
+| reduced netlist, synthesized by parts and stitched | one top-level test passes, control outputs known from X | both pass | `gate-smoke`, `gate-reset-top` |
 
 The scheduler's own testbench gives the same targets with behavioural
 neighbours (`test-sched`): 25.22% worst window for one committed context,
@@ -210,9 +210,9 @@ that every cell and macro has a model, and writes one netlist of about
 run). The gate-level model took about 18 minutes and 3.2 GB to build, and it
 also passed the other 13 reduced-build top-level tests at seed 1 when run by
 hand on the netlist of the tree before the register-timing change of
-`jmd_csr`, `jmd_ctx` and `jmd_jobq_ctx`. `make gate-reset-top` passed on
-that netlist (2,219 cycles, 1,596 s, 8.1 GB to compile in Icarus). Its run
-on this tree's netlist had not finished.
+`jmd_csr`, `jmd_ctx` and `jmd_jobq_ctx`. `make gate-reset-top` passes on
+this tree's netlist (2,219 cycles from X; on the earlier netlist it took
+1,596 s and 8.1 GB to compile in Icarus).
 
 `make gate-reset` checks the reduced netlists of the four units that drive
 the top's control outputs (`jmd_csr`, `jmd_jobq`, `jmd_ingress`,
@@ -243,6 +243,8 @@ logic is its count less its parts', so those are estimates.
 
 | part (reduced build) | cells | utilization | WC setup / hold | BC setup / hold | DRC | unrouted | laid out from | make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `jmd_csr` | 8,774 | 44.7% | +1370.0 / +51.1 ps | +1931.6 / +40.6 ps | 0 | 0 | 8ac3023 | `pnr-jmd_csr` |
+| `jmd_egress_out` | 4,725 | 42.0% | +1518.2 / +66.1 ps | +2005.2 / +45.9 ps | 0 | 0 | aa67fc7 | `pnr-jmd_egress_out` |
 | `jmd_sched` | 11,927 | 40.9% | +1078.3 / +45.7 ps | +1689.9 / +36.4 ps | 0 | 0 | an earlier tree | `pnr-jmd_sched` |
 | `jmd_soft` | 14,570 | 40.1% | +588.2 / +22.1 ps | +1417.4 / +1.3 ps | 0 | 0 | an earlier tree | `pnr-jmd_soft` |
 | `jmd_bmrg`, stage 7 | 25,918 | 40.9% | +386.6 / +60.7 ps | +1445.7 / +33.6 ps | 0 | 0 | c903d59 | `pnr-jmd_bmrg` |
@@ -259,11 +261,10 @@ simulation-only assertions (`jmd_sched` and `jmd_soft` were laid out on an
 earlier tree with the same check). Since those runs, only `jmd_csr`,
 `jmd_ctx`, `jmd_jobq_ctx` and the glue of `jmd_top` have changed in logic.
 
-Not laid out: `jmd_csr`, `jmd_ctx` and `jmd_jobq` on this tree (they passed on
-the tree before their register-timing change, and their runs on this tree
-had not finished), `jmd_ingress` (in detailed routing after more than three
-hours), `jmd_egress_pack`, `jmd_egress_out` and `jmd_sqrd_lane` (started
-late), `jmd_lvl` and `jmd_chst` (about 44,000 cells each, which would not
+Not laid out: `jmd_ctx` and `jmd_jobq` on this tree (they passed on the
+tree before their register-timing change, and their runs on this tree had
+not finished), `jmd_ingress` (in detailed routing after more than three
+hours), `jmd_egress_pack` and `jmd_sqrd_lane` (started late), `jmd_lvl` and `jmd_chst` (about 44,000 cells each, which would not
 finish in the time left), and the own logic of `jmd_egress`, `jmd_rot` and
 `jmd_sqrd_dp` in the table above.
 
@@ -310,9 +311,8 @@ feature, with its reason.
 - `make synth` was not run to the end on this tree (see "Synthesis and
   layout"), so its table combines runs of this tree and of trees whose RTL
   differs only in comments and simulation-only code.
-- `make gate-reset-top` passed on the netlist of the tree before the last
-  register-timing change, and its run on this tree had not finished. The
-  gate-level smoke model is two-state, so it does not check X.
+- The gate-level smoke model is two-state, so it does not check X. The
+  Icarus run from X (`make gate-reset-top`) does.
 - The synthesized flip-flops show about 100 ps clock to output at the slow
   corner, against the 65 ps that each unit's port budget assumes.
   `syn/ports.py` uses the measured figure, but a unit timed alone does not.
