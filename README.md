@@ -244,7 +244,7 @@ logic is its count less its parts', so those are estimates.
 | part (reduced build) | cells | utilization | WC setup / hold | BC setup / hold | DRC | unrouted | laid out from | make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `jmd_csr` | 8,774 | 44.7% | +1370.0 / +51.1 ps | +1931.6 / +40.6 ps | 0 | 0 | 8ac3023 | `pnr-jmd_csr` |
-| `jmd_egress_out` | 4,725 | 42.0% | +1518.2 / +66.1 ps | +2005.2 / +45.9 ps | 0 | 0 | aa67fc7 | `pnr-jmd_egress_out` |
+| `jmd_egress_out` | 4,725 | 42.0% | +1518.2 / +66.1 ps | +2005.2 / +45.9 ps | 0 | 0 | 2f56bf8 | `pnr-jmd_egress_out` |
 | `jmd_sched` | 11,927 | 40.9% | +1078.3 / +45.7 ps | +1689.9 / +36.4 ps | 0 | 0 | an earlier tree | `pnr-jmd_sched` |
 | `jmd_soft` | 14,570 | 40.1% | +588.2 / +22.1 ps | +1417.4 / +1.3 ps | 0 | 0 | an earlier tree | `pnr-jmd_soft` |
 | `jmd_bmrg`, stage 7 | 25,918 | 40.9% | +386.6 / +60.7 ps | +1445.7 / +33.6 ps | 0 | 0 | c903d59 | `pnr-jmd_bmrg` |
