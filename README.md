@@ -131,7 +131,7 @@ vector completions), the test says so in its output.
 | proofs at small sizes | every proof decided | 16 proofs, all unbounded (PDR or k-induction), see `doc/formal.rst` | `formal` |
 | deliberate one-line RTL faults of `dv/mutants/mutants.tsv` | 30 rows, each killed or shown equivalent, at most two waived | 30 rows: 26 killed (9 by an RTL assertion, 17 by a testbench check), M24 and M28 equivalent, M18 and M30 waived | `mutants` |
 | full build, every unit synthesized alone, slow corner, 400 MHz | no negative setup slack | no unit negative, worst +493.4 ps (`jmd_sqrd`), see the synthesis table | `synth` |
-| reduced build laid out part by part, 400 MHz, WC and BC | every net routed, no DRC, no negative setup or hold slack | met by the 13 parts of the layout table, worst WC setup +386.6 ps (`jmd_bmrg`); the other parts not laid out on this tree (see known issues) | `pnr` |
+| reduced build laid out part by part, 400 MHz, WC and BC | every net routed, no DRC, no negative setup or hold slack | met by the 14 parts of the layout table, worst WC setup +386.6 ps (`jmd_bmrg`); the other parts not laid out on this tree (see known issues) | `pnr` |
 | reduced netlist, synthesized by parts and stitched | one top-level test passes, control outputs known from X | both pass | `gate-smoke`, `gate-reset-top` |
 
 The scheduler's own testbench gives the same targets with behavioural
@@ -246,6 +246,7 @@ logic is its count less its parts', so those are estimates.
 | `jmd_csr` | 8,774 | 44.7% | +1370.0 / +51.1 ps | +1931.6 / +40.6 ps | 0 | 0 | 8ac3023 | `pnr-jmd_csr` |
 | `jmd_ctx` | 5,245 | 42.7% | +1511.3 / +40.3 ps | +1970.3 / +34.9 ps | 0 | 0 | 8ac3023 | `pnr-jmd_ctx` |
 | `jmd_egress_out` | 4,725 | 42.0% | +1518.2 / +66.1 ps | +2005.2 / +45.9 ps | 0 | 0 | 2f56bf8 | `pnr-jmd_egress_out` |
+| `jmd_ingress` | 27,540 (2 macros) | 40.5% | +573.5 / +16.7 ps | +1485.3 / +19.0 ps | 0 | 0 | c903d59 | `pnr-jmd_ingress` |
 | `jmd_sched` | 11,927 | 40.9% | +1078.3 / +45.7 ps | +1689.9 / +36.4 ps | 0 | 0 | an earlier tree | `pnr-jmd_sched` |
 | `jmd_soft` | 14,570 | 40.1% | +588.2 / +22.1 ps | +1417.4 / +1.3 ps | 0 | 0 | an earlier tree | `pnr-jmd_soft` |
 | `jmd_bmrg`, stage 7 | 25,918 | 40.9% | +386.6 / +60.7 ps | +1445.7 / +33.6 ps | 0 | 0 | c903d59 | `pnr-jmd_bmrg` |
@@ -264,8 +265,7 @@ earlier tree with the same check). Since those runs, only `jmd_csr`,
 
 Not laid out: `jmd_jobq` on this tree (it passed on the tree before the
 register-timing change of `jmd_jobq_ctx`, and its run on this tree had not
-finished), `jmd_ingress` (in detailed routing after more than three
-hours), `jmd_egress_pack` and `jmd_sqrd_lane` (started late), `jmd_lvl` and `jmd_chst` (about 44,000 cells each, which would not
+finished), `jmd_egress_pack` and `jmd_sqrd_lane` (started late), `jmd_lvl` and `jmd_chst` (about 44,000 cells each, which would not
 finish in the time left), and the own logic of `jmd_egress`, `jmd_rot` and
 `jmd_sqrd_dp` in the table above.
 
