@@ -257,16 +257,21 @@ logic is its count less its parts', so those are estimates.
 | `jmd_sqrd_wb` | 6,854 | 13.2% | +973.3 / +92.1 ps | +1647.3 / +54.3 ps | 0 | 0 | bce2f1e | `pnr-jmd_sqrd_wb` |
 | `jmd_sqrd_tree` | 1,272 | 46.3% | +1718.3 / +54.6 ps | +2043.6 / +41.2 ps | 0 | 0 | 6c6970e | `pnr-jmd_sqrd_tree` |
 | `jmd_page_pool`, as in `jmd_egress` | 1,830 | 40.7% | +1515.2 / +78.7 ps | +1957.3 / +44.7 ps | 0 | 0 | 6c6970e | `pnr-jmd_page_pool` |
+
 The "laid out from" column names the commit of each run. The RTL of every
 part listed equals this tree's except in comments, formatting and
-simulation-only assertions (`jmd_sched` and `jmd_soft` were laid out on an
-earlier tree with the same check). Since those runs, only `jmd_csr`,
+simulation-only assertions. `jmd_sched` and `jmd_soft` were laid out on an
+earlier tree whose commit was not recorded, so instead their reduced
+netlists from this tree (`synth-reduced-jmd_sched`, `synth-reduced-jmd_soft`)
+were compared with the netlists of those layout runs, and they are identical
+files. Since those runs, only `jmd_csr`,
 `jmd_ctx`, `jmd_jobq_ctx` and the glue of `jmd_top` have changed in logic.
 
 Not laid out: `jmd_jobq` on this tree (it passed on the tree before the
 register-timing change of `jmd_jobq_ctx`, and its run on this tree had not
-finished), `jmd_egress_pack` and `jmd_sqrd_lane` (started late), `jmd_lvl` and `jmd_chst` (about 44,000 cells each, which would not
-finish in the time left), and the own logic of `jmd_egress`, `jmd_rot` and
+finished), `jmd_egress_pack` and `jmd_sqrd_lane` (started late), `jmd_lvl`
+and `jmd_chst` (about 44,000 cells each, which would not finish in the time
+left), and the own logic of `jmd_egress`, `jmd_rot` and
 `jmd_sqrd_dp` in the table above.
 
 ## Known issues
