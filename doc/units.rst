@@ -182,8 +182,7 @@ The following rules complete the ones in the interface specification.
   second beat of another context) is returned in a message of 1.
 * A vector dropped for lack of credit or state counts one drop and nothing
   else, and its ``TUSER[0]`` is not checked. Its ``TLAST`` still ends the
-  block: an open group of that context closes with ``blk_last`` set, and the
-  next stored vector opens a group with ``blk_first`` set.
+  block: an open group of that context closes with ``blk_last`` set.
 * A first beat that waits for its second beat when its context is flushed
   loses its credit, and the vector counts as a drop when it completes.
 * ``o_ctx_busy[c]`` is high from the cycle after the flush until the credit

@@ -99,8 +99,6 @@ module jmd_ingress
   // Open groups
   logic      [          GRP_LEN_W-1:0] open_count_r    [     NUM_CTX];
   logic      [             ADDR_W-1:0] open_start_r    [     NUM_CTX];
-  logic      [            NUM_CTX-1:0] open_first_r;
-  logic      [            NUM_CTX-1:0] block_start_r;
   logic      [           GROUPS_W-1:0] closed_r        [     NUM_CTX];
 
   // Head groups
@@ -282,11 +280,7 @@ module jmd_ingress
       open_count_r[vec_ctx] != '0;
   assign close = close_store || close_drop;
   assign close_addr = opening ? store_addr : open_start_r[vec_ctx];
-  assign close_desc = '{
-          len: group_len,
-          blk_first: opening ? block_start_r[vec_ctx] : open_first_r[vec_ctx],
-          blk_last: vec_last
-      };
+  assign close_desc = '{len: group_len, blk_last: vec_last};
 
   // A vector that completes on an odd cycle is written in the next one.
   // The receiver holds its word for two cycles, which covers the wait.
@@ -513,8 +507,6 @@ module jmd_ingress
   // Group formation
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      open_first_r  <= '0;
-      block_start_r <= '1;
       for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
         open_count_r[ctx] <= '0;
         open_start_r[ctx] <= '0;
@@ -530,9 +522,8 @@ module jmd_ingress
         take_here = i_grp_take && take_ctx == CTX_W'(ctx);
 
         if (i_ctx_flush[ctx] || i_ctx_enable[ctx]) begin
-          open_count_r[ctx]  <= '0;
-          block_start_r[ctx] <= 1'b1;
-          closed_r[ctx]      <= '0;
+          open_count_r[ctx] <= '0;
+          closed_r[ctx]     <= '0;
         end else begin
           if (here) begin
             if (close) begin
@@ -541,12 +532,7 @@ module jmd_ingress
               open_count_r[ctx] <= group_len;
             end
             if (opening) begin
-              open_start_r[ctx]  <= store_addr;
-              open_first_r[ctx]  <= block_start_r[ctx];
-              block_start_r[ctx] <= 1'b0;
-            end
-            if (vec_last) begin
-              block_start_r[ctx] <= 1'b1;
+              open_start_r[ctx] <= store_addr;
             end
           end
           closed_r[ctx] <= closed_r[ctx] + GROUPS_W'(desc_here) - GROUPS_W'(take_here);

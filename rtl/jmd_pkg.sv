@@ -166,7 +166,6 @@ package jmd_pkg;
   // Group at the head of a context's sample queue
   typedef struct packed {
     logic [GRP_LEN_W-1:0] len;
-    logic blk_first;
     logic blk_last;
   } grp_desc_t;
 

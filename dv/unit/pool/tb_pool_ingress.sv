@@ -151,8 +151,6 @@ module tb_pool_ingress
   bit          overrun       [NUM_CTX];
   int          overrun_since [NUM_CTX];
   int          open_len      [NUM_CTX];
-  bit          open_first    [NUM_CTX];
-  bit          block_start   [NUM_CTX];
   int          block_left    [NUM_CTX];
   int          expect_drop   [NUM_CTX];
   int          expect_proto  [NUM_CTX];
@@ -211,7 +209,6 @@ module tb_pool_ingress
   function automatic void close_group(int ctx, bit last);
     grp_desc_t desc;
     desc.len = GRP_LEN_W'(open_len[ctx]);
-    desc.blk_first = open_first[ctx];
     desc.blk_last = last;
     groups_q[ctx].push_back(desc);
     closed_at_q[ctx].push_back(cycle);
@@ -221,14 +218,7 @@ module tb_pool_ingress
   function automatic void vector_stored(int ctx, vector_t vector);
     stored_q[ctx].push_back(vector);
     stored_total++;
-    if (open_len[ctx] == 0) begin
-      open_first[ctx]  = block_start[ctx];
-      block_start[ctx] = 1'b0;
-    end
     open_len[ctx]++;
-    if (vector.last) begin
-      block_start[ctx] = 1'b1;
-    end
     if (open_len[ctx] == GROUP_MAX || vector.last) begin
       close_group(ctx, vector.last);
     end
@@ -237,7 +227,6 @@ module tb_pool_ingress
   function automatic void vector_dropped(int ctx, bit last);
     expect_drop[ctx]++;
     if (last) begin
-      block_start[ctx] = 1'b1;
       if (open_len[ctx] != 0) begin
         close_group(ctx, 1'b1);
       end
@@ -443,7 +432,6 @@ module tb_pool_ingress
           enable_next[ctx] = 1'b1;
           cleared[ctx] = 1'b0;
           open_len[ctx] = 0;
-          block_start[ctx] = 1'b1;
           block_left[ctx] = 0;
           overrun[ctx] = smp_ceil[ctx] == 0 && chance(50);
           overrun_since[ctx] = cycle;

@@ -239,7 +239,6 @@ module tb_sched;
       end
       valid = 1'b1;
       desc.len = GRP_LEN_W'(len);
-      desc.blk_first = ing_off[c] == 0;
       desc.blk_last = ing_off[c] + len == blk_ing_len[c][n];
     end
   endfunction
