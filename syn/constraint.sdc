@@ -13,14 +13,18 @@ if { [llength $clock_port] > 0 } {
 
 # Port budgets
 # A unit port faces a flip-flop in the neighbouring unit, or a RAM macro for
-# the channel-state read ports listed below. The figures are the liberty
-# values of DFFHQNx1 (clock to output 65 ps slow and 30 ps fast, setup 28 ps,
-# hold 14 ps) and of the fakeram7 macros (clock to output 218 ps, setup and
-# hold 50 ps at every corner). Max delays add 100 ps for the wire between
-# units. Min input delays use the flip-flop figure even for a macro, because
-# the small stores in jmd_chst are flops.
+# the channel-state read ports listed below. The slow clock to output of
+# 101 ps is what synthesis gives its flip-flops: DFFHQx4 with a fanout of
+# one shows 100.8 ps at the slow corner in the path reports of
+# synth-reduced-jmd_ctx. The liberty value of DFFHQNx1 (65 ps) is lower,
+# but synthesis does not pick that cell. The other figures are liberty
+# values of DFFHQNx1 (clock to output 30 ps fast, setup 28 ps, hold 14 ps)
+# and of the fakeram7 macros (clock to output 218 ps, setup and hold 50 ps at
+# every corner). Max delays add 100 ps for the wire between units. Min input
+# delays use the flip-flop figure even for a macro, because the small stores
+# in jmd_chst are flops.
 set wire_delay 100
-set flop_input [dict create max [expr {65 + $wire_delay}] min 30]
+set flop_input [dict create max [expr {101 + $wire_delay}] min 30]
 set flop_output [dict create max [expr {28 + $wire_delay}] min -14]
 set macro_input [dict create max [expr {218 + $wire_delay}] min 30]
 set macro_output [dict create max [expr {50 + $wire_delay}] min -50]
