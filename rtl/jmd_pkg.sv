@@ -224,4 +224,19 @@ package jmd_pkg;
     endcase
   endfunction
 
+  // Level stage parts
+  // jmd_lvl_cancel, jmd_lvl_enumerate and jmd_lvl_metric pass each parent's
+  // children, magnitude codes and products b^2 and b rd in these widths.
+  localparam int LVL_PAM_MAX = 1 << (BITS_MAX / 2);
+  localparam int LVL_CHILDREN = (K_MAX < LVL_PAM_MAX) ? K_MAX : LVL_PAM_MAX;
+  localparam int LVL_MAGS = LVL_PAM_MAX / 2;
+  localparam int LVL_MAG_W = $clog2(LVL_MAGS);
+  localparam int LVL_SQUARE_W = 2 * B_W - 2;
+  localparam int LVL_PRODUCT_W = B_W + R_W;
+
+  // Magnitude code (|s| - 1) / 2 of an odd symbol
+  function automatic logic [LVL_MAG_W-1:0] sym_mag(input logic [SYM_W-1:0] sym);
+    sym_mag = sym[SYM_W-1] ? ~sym[LVL_MAG_W:1] : sym[LVL_MAG_W:1];
+  endfunction
+
 endpackage

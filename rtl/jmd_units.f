@@ -26,6 +26,9 @@ rtl/jmd_ingress.sv
 rtl/jmd_rot.sv
 rtl/jmd_merge_cell.sv
 rtl/jmd_bitonic_merge.sv
+rtl/jmd_lvl_cancel.sv
+rtl/jmd_lvl_enumerate.sv
+rtl/jmd_lvl_metric.sv
 rtl/jmd_lvl.sv
 rtl/jmd_bmrg.sv
 rtl/jmd_level.sv

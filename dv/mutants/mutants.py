@@ -35,6 +35,7 @@ TESTS = {
     "jmd_ingress_credit": "pool", "jmd_egress": "pool", "jmd_egress_pack": "pool",
     "jmd_egress_out": "pool", "jmd_page_pool": "pool", "jmd_chst": "chst",
     "jmd_chst_bank": "chst", "jmd_rot": "rot", "jmd_soft": "soft", "jmd_lvl": "lvl-full-s15",
+    "jmd_lvl_cancel": "lvl-full-s15", "jmd_lvl_enumerate": "lvl-full-s15", "jmd_lvl_metric": "lvl-full-s15",
     "jmd_bmrg": "bmrg-full-s15", "jmd_bitonic_merge": "bmrg-full-s15", "jmd_merge_cell": "bmrg-full-s15",
     "jmd_level": "lvl-full-s15", "jmd_fifo": "common", "jmd_rr_arb": "common", "jmd_cmul": "common",
     "jmd_ram_sp": "common", "jmd_ram_1r1w": "common", "jmd_sqrd": "sqrd-full", "jmd_sqrd_ctrl": "sqrd-full",
