@@ -87,9 +87,11 @@ above row ``2 Nt - 1`` pass the vector through. Each stage receives its
 parents over the four cycles of the frame, cancels the interference of the
 levels above with shift-and-add products, finds the nearest PAM point by
 threshold compares and enumerates the children in Schnorr-Euchner order, so
-each parent's list is already sorted. ``jmd_bmrg`` merges the lists with
-bitonic merges into the ``K`` best under the key (metric, parent rank, child
-rank), which makes ties deterministic. ``jmd_soft`` takes the final list and
+each parent's list is already sorted. ``jmd_lvl`` does this in three parts,
+``jmd_lvl_cancel``, ``jmd_lvl_enumerate`` and ``jmd_lvl_metric``, which meet
+at pipeline registers. ``jmd_bmrg`` merges the lists with bitonic merges into
+the ``K`` best under the key (metric, parent rank, child rank), which makes
+ties deterministic. ``jmd_soft`` takes the final list and
 finds each bit's counter-hypothesis with a priority encoder.
 
 Contexts and isolation
@@ -134,6 +136,7 @@ logic per cycle                 one 16 x 16 multiply or one 32-bit add
 =============================== =============================================
 
 A few products are wider than 16 x 16: the QR lanes multiply 18 by 20 bits,
-jmd_lvl forms ``b^2`` and ``b rd`` from 18-bit operands, and jmd_soft splits
-the distance by scale product into two 11 x 25 partial products. Each still
-has a stage to itself, and ``make synth`` times them at the slow corner.
+jmd_lvl_enumerate forms ``b^2`` and ``b rd`` from 18-bit operands, and
+jmd_soft splits the distance by scale product into two 11 x 25 partial
+products. Each still has a stage to itself, and ``make synth`` times them at
+the slow corner.

@@ -501,6 +501,54 @@ holds every value it can take. Each parent makes ``min(K_MAX, 8)`` children,
 of which the first ``min(K, P)`` are valid, and its valid children leave in
 order of their metrics.
 
+``jmd_lvl`` has no logic of its own. It wires three parts in a chain along
+those register stages, so that each part can be synthesized and laid out
+alone, and every signal that passes between two parts comes straight from a
+register.
+
+===================== ========== ==========================================================
+part                  stages     contents
+===================== ========== ==========================================================
+``jmd_lvl_cancel``    1 to 3     row read, input register, symbol decode, row multiples,
+                                 interference cancellation
+``jmd_lvl_enumerate`` 4          thresholds, nearest point, Schnorr-Euchner order, ``b^2``
+                                 and ``b rd``
+``jmd_lvl_metric``    5          multiples of ``rd2``, child sums and saturation
+===================== ========== ==========================================================
+
+Only ``jmd_lvl_cancel`` depends on ``STAGE``, so the other two parts are the
+same in every level stage. The values of the frame's row travel one stage
+ahead of the parents. Each part marks the cycle in which its row registers
+take the new frame with a strobe (``o_row_valid``), and the next part loads
+its own row registers from them in that cycle. The boundaries, counted in
+cycles after ``i_valid`` of the frame's first beat:
+
+=========== ================================================ ========= ====================================
+part        signals                                          cycles    meaning
+=========== ================================================ ========= ====================================
+cancel      ``o_row_valid``                                  2         row registers take the new frame
+cancel      ``o_rd``, ``o_rd2``, ``o_pass``, ``o_mod``,      2 to 5    the row's ``rd`` and ``rd2``, the
+            ``o_k``                                                    pass-through flag, modulation and
+                                                                       list size
+cancel      ``o_parent_valid``, ``o_parent_metric``,         3 to 6    each beat's parents with their
+            ``o_residual``                                             residual ``b``
+enumerate   ``o_row_valid``                                  3         ``o_rd2`` takes the new frame
+enumerate   ``o_rd2``                                        3 to 6    ``rd2`` for ``jmd_lvl_metric``
+enumerate   ``o_child_*``, ``o_square``, ``o_product``,      4 to 7    children in Schnorr-Euchner order,
+            ``o_parent_metric``                                        each parent's ``b^2``, ``b rd`` and
+                                                                       metric
+metric      ``o_valid``                                      5         first beat of children
+metric      ``o_child_valid``, ``o_child_metric``,           5 to 8    the children with their metrics
+            ``o_child_sym``
+=========== ================================================ ========= ====================================
+
+``jmd_lvl_enumerate`` hands each child to ``jmd_lvl_metric`` as its symbol
+and the terms of ``2 |s| (b rd)``: the magnitude code ``(|s| - 1) / 2``
+(``o_child_mag``), a zero flag and two subtract flags. The term is
+``(b rd) << (mag + 1)`` plus ``(b rd) << 1`` for ``|s|`` of 3 and 5, or
+minus it for 7. Bit 0 of ``o_child_sub`` subtracts the first shift and bit 1
+the second, which folds the sign of ``s`` in.
+
 ``jmd_bmrg`` sorts records by the key (invalid, metric, parent rank, child
 rank). An invalid child's metric is forced to all ones, so every key is
 unique and every input list is sorted, and bitonic merges then give exactly
@@ -552,10 +600,28 @@ Stage 15 of the full build synthesizes to 175,797 ASAP7 cells, 14,317 of
 them registers, and meets 400 MHz at the slow corner with 655 ps of worst
 setup slack (``make syn-stage``, which runs the ORFS Yosys step and then
 OpenSTA with an ideal clock and no wire load). The worst paths are the
-child sums (655 ps) and the interference cancellation (670 ps) in
-``jmd_lvl``. The merge layers keep at least 685 ps. Stage 15 carries no
-``z``, so other stages are larger by their ``z`` chain, ``4 r Z_W``
-registers for row ``r``.
+child sums (655 ps) in ``jmd_lvl_metric`` and the interference cancellation
+(670 ps) in ``jmd_lvl_cancel``. The merge layers keep at least 685 ps. Stage
+15 carries no ``z``, so other stages are larger by their ``z`` chain,
+``4 r Z_W`` registers for row ``r``. This run predates the split of
+``jmd_lvl`` into its parts, which left its logic unchanged, and was not
+repeated after it.
+
+In the reduced build ``jmd_lvl`` at stage 7 synthesizes to 40,981 cells
+(``make synth-reduced-jmd_lvl``). Its parts, synthesized alone for layout,
+come to more:
+
+===================== ======== ================== ======================================
+part                  cells    worst setup slack  make target
+===================== ======== ================== ======================================
+``jmd_lvl_cancel``    8,951    +1237.6 ps         ``synth-reduced-jmd_lvl_cancel``
+``jmd_lvl_enumerate`` 10,397   +874.8 ps          ``synth-reduced-jmd_lvl_enumerate``
+``jmd_lvl_metric``    30,388   +1061.5 ps         ``synth-reduced-jmd_lvl_metric``
+===================== ======== ================== ======================================
+
+The three hold 2,033 flip-flops against 2,016 in the whole, so nearly all of
+the difference is combinational logic that the mapper builds differently
+when each part is its own netlist.
 
 jmd_soft
 --------
