@@ -384,6 +384,30 @@ In the full build the ``Q^H`` store and the row stores of stages 5 to 15 map
 to ``fakeram7_64x256`` macros (8 for ``Q^H``, one or two per row store).
 The smaller row stores and the soft store are flops.
 
+``jmd_chst`` itself only connects its parts, which are synthesized and laid
+out one by one:
+
+========================== ===================================================
+part                       contents
+========================== ===================================================
+``jmd_chst_control``       read requests and releases of every store, one
+                           ``jmd_chst_bank`` per (context, bank), the choice
+                           of the store a write enters and ``o_wr_ready``
+``jmd_chst_qh_store``      the ``Q^H`` RAM
+``jmd_chst_row_store``     the row RAMs of a run of level stages, in two
+                           instances: stages 0 to ``NUM_LEVELS/2 - 1`` and
+                           the rest
+``jmd_chst_soft_store``    the soft store RAM
+========================== ===================================================
+
+The control gives each store a write strobe (``o_store_wr``, one bit per
+store identifier) that is high only in a cycle without a read of that store.
+A store takes its address from its read port while it reads and from
+``i_wr_ctx``, ``i_wr_bank`` and ``i_wr_half`` otherwise. The row stores are
+split in two because together they come to about 40,500 cells in the reduced
+build (``make synth-reduced-jmd_chst_row_store``), more than one layout run
+should hold.
+
 jmd_rot
 -------
 
@@ -438,6 +462,14 @@ cycle step
 ===== ============================================================
 
 The reduced build has one adder level less in each tree.
+
+``jmd_rot`` only connects its parts. ``jmd_rot_operand`` holds the frame
+phases, the ``Q^H`` read requests, the captured vector and tag, the operand
+steering and the operand registers, and drives the root frame out.
+``jmd_rot_sum`` holds the adder trees, the row totals and the rounding and
+saturation stage, which ``jmd_rot_operand`` enables with ``o_total_valid`` in
+cycle 10 (9 in the reduced build). The ``ROT_CMUL`` instances of ``jmd_cmul``
+sit between the two in ``jmd_rot``.
 
 jmd_lvl and jmd_bmrg
 --------------------

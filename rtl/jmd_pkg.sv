@@ -104,6 +104,10 @@ package jmd_pkg;
   localparam int EGR_AVAIL_W = 6;
   localparam int EGR_GRP_W = 5;
 
+  // Rotation, shared by jmd_rot and its parts
+  localparam int ROT_HALF_FEEDS = NR_MAX / 2;  // multipliers on one Q^H row
+  localparam int ROT_PROD_W = Q_W + SAMPLE_W + 1;  // product component, LSB 2^-25
+
   // Enumerations
   typedef enum logic [1:0] {
     MOD_QPSK  = 2'd0,

@@ -16,6 +16,10 @@ rtl/jmd_sqrd_wb.sv
 rtl/jmd_sqrd_ctrl.sv
 rtl/jmd_sqrd.sv
 rtl/jmd_chst_bank.sv
+rtl/jmd_chst_control.sv
+rtl/jmd_chst_qh_store.sv
+rtl/jmd_chst_row_store.sv
+rtl/jmd_chst_soft_store.sv
 rtl/jmd_chst.sv
 rtl/jmd_sched_share.sv
 rtl/jmd_sched.sv
@@ -23,6 +27,8 @@ rtl/jmd_page_pool.sv
 rtl/jmd_ingress_rx.sv
 rtl/jmd_ingress_credit.sv
 rtl/jmd_ingress.sv
+rtl/jmd_rot_operand.sv
+rtl/jmd_rot_sum.sv
 rtl/jmd_rot.sv
 rtl/jmd_merge_cell.sv
 rtl/jmd_bitonic_merge.sv

@@ -14,7 +14,8 @@ SYN_UNITS := jmd_csr jmd_ctx jmd_jobq jmd_sqrd jmd_chst jmd_sched jmd_ingress jm
 	jmd_level jmd_soft jmd_egress
 SYN_PARTS := jmd_rsqrt jmd_sqrd_scalar jmd_sqrd_ctrl jmd_sqrd_lane jmd_sqrd_tree jmd_sqrd_dp \
 	jmd_sqrd_wb jmd_lvl jmd_bmrg jmd_cmul jmd_page_pool jmd_egress_pack jmd_egress_out \
-	jmd_chst_bank
+	jmd_chst_bank jmd_chst_control jmd_chst_qh_store jmd_chst_row_store jmd_chst_soft_store \
+	jmd_rot_operand jmd_rot_sum
 SYN_PARAMS_full_jmd_level := STAGE 15
 SYN_PARAMS_full_jmd_lvl := STAGE 15
 SYN_PARAMS_full_jmd_bmrg := STAGE 15
@@ -27,17 +28,29 @@ SYN_PARAMS_reduced_jmd_page_pool := PAGES 64 OWNERS 4 FREE_PORTS 1
 SYN_PARAMS_full_jmd_cmul := A_W 16 B_W 16 CONJ_A 0 PIPE 2
 SYN_PARAMS_reduced_jmd_cmul := $(SYN_PARAMS_full_jmd_cmul)
 
+# Parts laid out by instance, each named after its instance and built from
+# its module with that instance's parameters. jmd_chst holds its row stores
+# as two jmd_chst_row_store instances, the lower and the upper half of the
+# level stages.
+SYN_INSTANCES := jmd_chst_row_lower jmd_chst_row_upper
+SYN_MODULE_jmd_chst_row_lower := jmd_chst_row_store
+SYN_MODULE_jmd_chst_row_upper := jmd_chst_row_store
+SYN_PARAMS_reduced_jmd_chst_row_lower := FIRST_STAGE 0 STAGES 4
+SYN_PARAMS_reduced_jmd_chst_row_upper := FIRST_STAGE 4 STAGES 4
+
 # Units and parts laid out from the reduced build. A unit of more than 40,000
-# cells in the reduced build is laid out as its submodules instead: jmd_egress
-# (about 47,000 cells), jmd_level (64,000), jmd_rot (73,000) and jmd_sqrd
-# (91,000). jmd_sqrd_dp (75,000) is in turn laid out as its lane and adder
-# tree. The logic these units and jmd_sqrd_dp hold around their submodules is
-# not laid out. jmd_chst (44,000) is laid out whole, because its stores are
-# nearly all of it. jmd_page_pool takes the sizes of its instance in
-# jmd_egress.
-SYN_PNR_UNITS ?= jmd_ctx jmd_csr jmd_sched jmd_soft jmd_jobq jmd_ingress jmd_chst \
-	jmd_page_pool jmd_egress_pack jmd_egress_out jmd_cmul jmd_lvl jmd_bmrg jmd_rsqrt \
-	jmd_sqrd_scalar jmd_sqrd_ctrl jmd_sqrd_lane jmd_sqrd_tree jmd_sqrd_wb
+# cells in the reduced build is laid out as its submodules instead: jmd_chst
+# (about 44,000 cells), jmd_egress (47,000), jmd_level (64,000), jmd_rot
+# (73,000) and jmd_sqrd (91,000). jmd_sqrd_dp (75,000) is in turn laid out as
+# its lane and adder tree. jmd_chst, jmd_rot and jmd_level hold no logic of
+# their own. The logic that jmd_egress, jmd_sqrd and jmd_sqrd_dp hold around
+# their submodules is not laid out.
+# jmd_page_pool takes the sizes of its instance in jmd_egress.
+SYN_PNR_UNITS ?= jmd_ctx jmd_csr jmd_sched jmd_soft jmd_jobq jmd_ingress jmd_chst_control \
+	jmd_chst_qh_store jmd_chst_row_lower jmd_chst_row_upper jmd_chst_soft_store \
+	jmd_page_pool jmd_egress_pack jmd_egress_out jmd_rot_operand jmd_cmul jmd_rot_sum \
+	jmd_lvl jmd_bmrg jmd_rsqrt jmd_sqrd_scalar jmd_sqrd_ctrl jmd_sqrd_lane jmd_sqrd_tree \
+	jmd_sqrd_wb
 
 .PHONY: synth synth-report syn-stage pnr pnr-report synth-reduced stitch-reduced gate-reset gate-reset-top \
 	gate-smoke
@@ -76,6 +89,12 @@ $(SYN_UNITS:%=pnr-%) $(SYN_PARTS:%=pnr-%): pnr-%: FORCE
 
 $(SYN_UNITS:%=synth-reduced-%) $(SYN_PARTS:%=synth-reduced-%): synth-reduced-%: FORCE
 	syn/flow.sh synth $(SYN_WORK)/reduced-$* $* rtl/jmd_reduced.f "$(SYN_PARAMS_reduced_$*)"
+
+$(SYN_INSTANCES:%=pnr-%): pnr-%: FORCE
+	syn/flow.sh layout $(SYN_WORK)/pnr-$* $(SYN_MODULE_$*) rtl/jmd_reduced.f "$(SYN_PARAMS_reduced_$*)"
+
+$(SYN_INSTANCES:%=synth-reduced-%): synth-reduced-%: FORCE
+	syn/flow.sh synth $(SYN_WORK)/reduced-$* $(SYN_MODULE_$*) rtl/jmd_reduced.f "$(SYN_PARAMS_reduced_$*)"
 
 # Reduced build by parts
 # Every unit, every level stage and the glue of jmd_top are synthesized alone
