@@ -179,7 +179,11 @@ The `jmd_csr`, `jmd_ctx`, `jmd_jobq` and glue rows were synthesized from
 this tree. The other rows come from earlier runs of the same targets, on
 trees whose RTL of that unit differs from this one only in comments,
 formatting and simulation-only assertions (the `jmd_chst` and `jmd_sched`
-runs were repeated on one such tree with identical results). One
+runs were repeated on one such tree with identical results). The `jmd_chst`
+and `jmd_rot` rows predate the split of those units into parts, which moved
+their logic into submodules without changing it. In the reduced build that
+split took `synth-reduced-jmd_chst` from 44,263 to 45,015 cells with the
+same flip-flops, because the gates are mapped and buffered differently. One
 `make synth` of the whole list on this tree was started and stopped after
 two and a half hours, with `jmd_sqrd` unfinished, because the machine was
 shared with the layout runs. Counting stage 15, the largest, sixteen times,
@@ -233,13 +237,35 @@ below says how much of each unit that covers.
 | unit (reduced build) | cells | laid out as | cells not laid out |
 | --- | --- | --- | --- |
 | `jmd_sqrd` | 90,818 | `jmd_rsqrt`, `jmd_sqrd_scalar`, `jmd_sqrd_ctrl`, `jmd_sqrd_wb`, `jmd_sqrd_lane` (x4), `jmd_sqrd_tree` (x3) | about 27,000 (the working matrix, operand steering and accumulators of `jmd_sqrd_dp`) |
-| `jmd_rot` | 73,271 | `jmd_cmul` (x8) | about 9,400 |
+| `jmd_rot` | 72,469 | `jmd_rot_operand`, `jmd_cmul` (x8), `jmd_rot_sum` (no logic of its own) | none |
 | `jmd_level` | 63,779 | `jmd_lvl` and `jmd_bmrg` at stage 7 (no logic of its own) | `jmd_lvl` (44,542), not laid out yet |
 | `jmd_egress` | 47,015 | `jmd_egress_pack`, `jmd_egress_out`, `jmd_page_pool` | about 30,600 (the word stores, page chains and reservation) |
-| `jmd_chst` | 44,263 | whole, planned | all of it, not laid out yet |
+| `jmd_chst` | 45,015 | `jmd_chst_control`, `jmd_chst_qh_store`, `jmd_chst_row_lower`, `jmd_chst_row_upper`, `jmd_chst_soft_store` (no logic of its own) | none |
 
 Cell counts of parts are from `make synth-reduced-<part>`, and a unit's own
-logic is its count less its parts', so those are estimates.
+logic is its count less its parts', so those are estimates. The `jmd_rot`
+and `jmd_chst` counts are from `synth-reduced-jmd_rot` and
+`synth-reduced-jmd_chst` on this tree. `jmd_chst_row_lower` and
+`jmd_chst_row_upper` are the two `jmd_chst_row_store` instances, for level
+stages 0 to 3 and 4 to 7, each with its own synthesis and layout target. The
+parts of `jmd_chst` and `jmd_rot` synthesize as follows, and none of them has
+been laid out yet.
+
+| part (reduced build) | cells | worst setup slack | make target |
+| --- | --- | --- | --- |
+| `jmd_chst_control` | 2,391 | +1719.7 ps | `synth-reduced-jmd_chst_control` |
+| `jmd_chst_qh_store` | 1,665 (2 macros) | +2052.1 ps | `synth-reduced-jmd_chst_qh_store` |
+| `jmd_chst_row_lower` | 14,257 | +1958.2 ps | `synth-reduced-jmd_chst_row_lower` |
+| `jmd_chst_row_upper` | 26,153 | +1949.8 ps | `synth-reduced-jmd_chst_row_upper` |
+| `jmd_chst_soft_store` | 2,282 | +1982.9 ps | `synth-reduced-jmd_chst_soft_store` |
+| `jmd_rot_operand` | 4,121 | +2029.3 ps | `synth-reduced-jmd_rot_operand` |
+| `jmd_rot_sum` | 7,447 | +1654.2 ps | `synth-reduced-jmd_rot_sum` |
+
+Each part alone counts a little more than its share of the flattened unit,
+because no logic is shared or removed across its ports. The parts of
+`jmd_chst` add up to 46,748 cells against 45,015 for the unit, and those of
+`jmd_rot` to 75,416 (with 7,981 per `jmd_cmul` from `synth-reduced-jmd_cmul`
+on this tree) against 72,469.
 
 | part (reduced build) | cells | utilization | WC setup / hold | BC setup / hold | DRC | unrouted | laid out from | make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -270,9 +296,9 @@ files. Since those runs, only `jmd_csr`,
 Not laid out: `jmd_jobq` on this tree (it passed on the tree before the
 register-timing change of `jmd_jobq_ctx`, and its run on this tree had not
 finished), `jmd_egress_pack` and `jmd_sqrd_lane` (started late), `jmd_lvl`
-and `jmd_chst` (about 44,000 cells each, which would not finish in the time
-left), and the own logic of `jmd_egress`, `jmd_rot` and
-`jmd_sqrd_dp` in the table above.
+(about 44,000 cells, which would not finish in the time left), the parts of
+`jmd_chst`, `jmd_rot_operand` and `jmd_rot_sum` (not started), and the own
+logic of `jmd_egress` and `jmd_sqrd_dp` in the table above.
 
 ## Known issues
 
@@ -310,10 +336,9 @@ feature, with its reason.
 - `make pnr` is incomplete, so the release check of the layout is not met.
   Every part laid out passes, but the parts listed as not laid out under
   "Synthesis and layout" have no layout on this tree, and neither does the
-  logic that `jmd_egress`, `jmd_rot` and `jmd_sqrd_dp` hold around their
-  submodules (about 67,000 cells of the reduced build). `jmd_lvl` and
-  `jmd_chst` are each just over the 40,000 cells that a run should hold, and
-  `jmd_lvl` has no submodules to split it by.
+  logic that `jmd_egress` and `jmd_sqrd_dp` hold around their submodules
+  (about 57,600 cells of the reduced build). `jmd_lvl` is just over the
+  40,000 cells that a run should hold and has no submodules to split it by.
 - `make synth` was not run to the end on this tree (see "Synthesis and
   layout"), so its table combines runs of this tree and of trees whose RTL
   differs only in comments and simulation-only code.
