@@ -403,10 +403,10 @@ part                       contents
 The control gives each store a write strobe (``o_store_wr``, one bit per
 store identifier) that is high only in a cycle without a read of that store.
 A store takes its address from its read port while it reads and from
-``i_wr_ctx``, ``i_wr_bank`` and ``i_wr_half`` otherwise. The row stores are
-split in two because together they come to about 40,500 cells in the reduced
-build (``make synth-reduced-jmd_chst_row_store``), more than one layout run
-should hold.
+``i_wr_ctx`` and ``i_wr_bank`` (with ``i_wr_half`` for ``Q^H``) otherwise.
+The row stores are split in two because together they come to about 40,500
+cells in the reduced build (``make synth-reduced-jmd_chst_row_store``), more
+than one layout run should hold.
 
 jmd_rot
 -------
