@@ -182,8 +182,9 @@ formatting and simulation-only assertions (the `jmd_chst` and `jmd_sched`
 runs were repeated on one such tree with identical results). The `jmd_chst`
 and `jmd_rot` rows predate the split of those units into parts, which moved
 their logic into submodules without changing it. In the reduced build that
-split took `synth-reduced-jmd_chst` from 44,263 to 45,015 cells with the
-same flip-flops, because the gates are mapped and buffered differently. One
+split took `synth-reduced-jmd_chst` from 44,263 to 45,015 cells and
+`synth-reduced-jmd_rot` from 73,271 to 72,469, with the same flip-flops,
+because the gates are mapped and buffered differently. One
 `make synth` of the whole list on this tree was started and stopped after
 two and a half hours, with `jmd_sqrd` unfinished, because the machine was
 shared with the layout runs. Counting stage 15, the largest, sixteen times,
