@@ -258,13 +258,13 @@ jmd_sqrd
    output logic                  o_qr_ready,
    output logic                  o_hbuf_rd,
    output logic [CTX_W-1:0]      o_hbuf_rd_ctx,
-   output logic [5:0]            o_hbuf_rd_beat,
+   output logic [HBUF_INDEX_W-1:0] o_hbuf_rd_beat,
    input  logic [AXI_DW-1:0]     i_hbuf_rd_data,
    output logic                  o_hbuf_free,
    output logic [CTX_W-1:0]      o_hbuf_free_ctx,
    output logic                  o_wr_valid,
    input  logic                  i_wr_ready,
-   output logic [LVL_W+1:0]      o_wr_store,
+   output logic [STORE_W-1:0]    o_wr_store,
    output logic [CTX_W-1:0]      o_wr_ctx,
    output logic                  o_wr_bank,
    output logic                  o_wr_half,        // Q^H half
@@ -272,7 +272,7 @@ jmd_sqrd
    output logic                  o_done,
    output logic [CTX_W-1:0]      o_done_ctx,
    output logic                  o_done_bank,
-   output logic [9:0]            o_done_cycles,
+   output logic [QR_CYCLES_W-1:0] o_done_cycles,
    input  logic [EPOCH_W-1:0]    i_ctx_epoch [NUM_CTX],
    output logic [NUM_CTX-1:0]    o_ctx_busy        // a job of the context is held
 
@@ -309,6 +309,46 @@ still reads its whole buffer and raises ``o_hbuf_free``.
 ``o_done``, leaving out any wait behind the running job, so it is the distance
 from ``i_job_start`` to ``o_done`` when the engine was idle. It saturates at
 1023.
+
+Inside the engine
+~~~~~~~~~~~~~~~~~
+
+``jmd_sqrd`` and its datapath ``jmd_sqrd_dp`` only connect their parts, so
+each part can be synthesized and laid out alone. The table lists them by the
+order in which a job passes through them.
+
+===================== ========================================================================
+part                  contents
+===================== ========================================================================
+``jmd_sqrd_job``      job slot, engine phases, epoch check, write-back registers, ``o_done``
+``jmd_sqrd_load``     channel buffer reads, unpacking into matrix rows, shared root requests
+``jmd_rsqrt``         reciprocal square root of the noise variance and of each pivot norm
+``jmd_sqrd_scalar``   sigma, the soft-output scale, ``r_k`` and ``r_k^2``
+``jmd_sqrd_ctrl``     pivot choice, scoreboard and the issue register
+``jmd_sqrd_tag``      issue tags delayed to each write-back stage
+``jmd_sqrd_matrix``   working matrix ``[H; sigma I]`` in flops
+``jmd_sqrd_operand``  operand multiplexers of every lane, no registers
+``jmd_sqrd_lane``     four multipliers with rounding, sums and update
+``jmd_sqrd_tree``     one adder tree over the lane rows
+``jmd_sqrd_accum``    R and norm accumulators, R saturation
+``jmd_sqrd_result``   q, the ``Q^H`` rows, the group R entries and the full R
+``jmd_sqrd_wb``       store entry of each write-back index, no registers
+===================== ========================================================================
+
+An operation issued by ``jmd_sqrd_ctrl`` in cycle t reads its operands
+through ``jmd_sqrd_operand`` in cycle t. Its rounded products (q and R'
+scaling) are written in ``jmd_sqrd_result`` at t + 2, its updated entries in
+``jmd_sqrd_matrix`` at t + 3. Its R sums leave the adder trees at
+t + 3 + ``log2(NT_MAX)`` and its norm sums one cycle later.
+``jmd_sqrd_tag`` carries the issue fields to each of these points and
+decodes which write happens there, and every write sends its feedback pulse
+to ``jmd_sqrd_ctrl`` in the same cycle.
+
+The working matrix has ``3 NT_MAX`` rows, cut into three chunks of
+``NT_MAX`` rows. Chunks 0 and 1 hold ``H`` and chunk 2 holds ``sigma I``, so
+a norm or q takes chunks 0 and 1 in one cycle and chunk 2 in the next, while
+R entries and updates take one cycle per chunk. The engine needs
+``NR_MAX = 2 NT_MAX``, which both builds meet.
 
 jmd_chst
 --------

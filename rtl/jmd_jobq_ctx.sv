@@ -1,27 +1,27 @@
-// Ring, descriptor slots and channel buffer state of one job-queue context.
-//
-// Descriptors are read in ring order into two slots and retired in order, which
-// advances RING_CONS and binds the configuration, sequence number and epoch to
-// the slot. The oldest retired slot has its channel block fetched into the
-// context's buffer, and the job is offered once every beat is in. We present one
-// read request at a time, the next piece of the channel block first and the next
-// descriptor otherwise, and hold it back for a cycle after each grant while the
-// request registers catch up.
+// Ring, descriptor slots and channel buffer of one job-queue context. Two
+// descriptors are read ahead and retired in ring order, which binds the mode,
+// sequence number and epoch, and the oldest bound one has its channel block
+// fetched and is offered as a job once every beat is in. One read request is
+// presented at a time, channel pieces before descriptors, and it is held back
+// for a cycle after each grant.
 module jmd_jobq_ctx
   import jmd_pkg::*;
 #(
     parameter  int CTX         = 0,
     parameter  int RAM_ADDR_W  = 10,
-    localparam int BEAT_ADDR_W = AXI_AW - 4,
+    localparam int BEAT_BYTES  = AXI_DW / 8,
+    localparam int BEAT_ADDR_W = AXI_AW - $clog2(BEAT_BYTES),
     localparam int LEN_W       = 8,
-    localparam int HBUF_BEAT_W = 6,
-    localparam int RING_IDX_W  = 16
+    localparam int HBUF_BEAT_W = HBUF_INDEX_W,
+    localparam int RING_IDX_W  = 16,
+    localparam int RING_SIZE_W = 4,
+    localparam int FAULT_W     = 4
 ) (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
     // ring and configuration
     input  logic       [BEAT_ADDR_W-1:0] i_ring_base,
-    input  logic       [            3:0] i_ring_size,
+    input  logic       [RING_SIZE_W-1:0] i_ring_size,
     input  logic       [ RING_IDX_W-1:0] i_ring_prod,
     output logic       [ RING_IDX_W-1:0] o_ring_cons,
     input  mode_t                        i_cfg_active,
@@ -57,27 +57,33 @@ module jmd_jobq_ctx
     input  logic                         i_job_grant,
     input  logic                         i_hbuf_free,
     output logic                         o_hold,
-    output logic       [            3:0] o_fault_set
+    output logic       [    FAULT_W-1:0] o_fault_set
 );
 
   localparam int SLOTS = 2;
-  localparam int ROOM_W = 9;
-  localparam logic [ROOM_W-1:0] BEATS_PER_4K = 9'd256;
+  localparam int PAGE_BYTES = 4096;
+  localparam int PAGE_BEATS = PAGE_BYTES / BEAT_BYTES;
+  localparam int PAGE_BEAT_W = $clog2(PAGE_BEATS);
+  localparam int ROOM_W = PAGE_BEAT_W + 1;
+  localparam logic [ROOM_W-1:0] BEATS_PER_4K = ROOM_W'(PAGE_BEATS);
+  localparam int ENTRY_SHIFT = $clog2(HBUF_BEAT_ENTRIES);
   localparam int FAULT_AXI = 0;
   localparam int FAULT_DESC = 1;
   localparam int FAULT_RING = 2;
+  localparam int FAULT_LEN = 3;
+  localparam int STATE_W = 2;
 
   // Slot states
-  localparam logic [1:0] SLOT_EMPTY = 2'd0;
-  localparam logic [1:0] SLOT_READING = 2'd1;
-  localparam logic [1:0] SLOT_ARRIVED = 2'd2;
-  localparam logic [1:0] SLOT_BOUND = 2'd3;
+  localparam logic [STATE_W-1:0] SLOT_EMPTY = STATE_W'(0);
+  localparam logic [STATE_W-1:0] SLOT_READING = STATE_W'(1);
+  localparam logic [STATE_W-1:0] SLOT_ARRIVED = STATE_W'(2);
+  localparam logic [STATE_W-1:0] SLOT_BOUND = STATE_W'(3);
 
   // Buffer states
-  localparam logic [1:0] BUF_FREE = 2'd0;
-  localparam logic [1:0] BUF_FILL = 2'd1;
-  localparam logic [1:0] BUF_FULL = 2'd2;
-  localparam logic [1:0] BUF_HELD = 2'd3;
+  localparam logic [STATE_W-1:0] BUF_FREE = STATE_W'(0);
+  localparam logic [STATE_W-1:0] BUF_FILL = STATE_W'(1);
+  localparam logic [STATE_W-1:0] BUF_FULL = STATE_W'(2);
+  localparam logic [STATE_W-1:0] BUF_HELD = STATE_W'(3);
 
   localparam logic [RAM_ADDR_W-1:0] RAM_BASE = RAM_ADDR_W'(CTX * HBUF_BEATS);
 
@@ -85,7 +91,7 @@ module jmd_jobq_ctx
   function automatic logic [HBUF_BEAT_W-1:0] block_beats(logic [NR_W-1:0] nr, logic [NT_W-1:0] nt);
     logic [NR_W+NT_W-1:0] entries;
     entries = (NR_W + NT_W)'(nr) * (NR_W + NT_W)'(nt);
-    return HBUF_BEAT_W'(((entries + (NR_W + NT_W)'(3)) >> 2) + 1'b1);
+    return HBUF_BEAT_W'(((entries + (NR_W + NT_W)'(HBUF_BEAT_ENTRIES - 1)) >> ENTRY_SHIFT) + 1'b1);
   endfunction
 
   // Ring indices
@@ -100,7 +106,7 @@ module jmd_jobq_ctx
   logic  [      SEQ_W-1:0] seq_r;
 
   // Descriptor slots
-  logic  [            1:0] slot_state_r  [SLOTS];
+  logic  [    STATE_W-1:0] slot_state_r  [SLOTS];
   logic  [BEAT_ADDR_W-1:0] slot_addr_r   [SLOTS];
   logic  [  BLK_LEN_W-1:0] slot_len_r    [SLOTS];
   logic  [      SLOTS-1:0] slot_bad_r;
@@ -121,7 +127,7 @@ module jmd_jobq_ctx
   mode_t                   bound_mode;
 
   // Channel buffer
-  logic  [            1:0] buf_state_r;
+  logic  [    STATE_W-1:0] buf_state_r;
   logic                    buf_failed_r;
   logic  [HBUF_BEAT_W-1:0] recv_r;
   logic  [HBUF_BEAT_W-1:0] blk_beats_r;
@@ -273,7 +279,7 @@ module jmd_jobq_ctx
   end
 
   // Channel block pieces, split at 4 KB
-  assign chan_room  = BEATS_PER_4K - ROOM_W'(chan_addr_r[7:0]);
+  assign chan_room  = BEATS_PER_4K - ROOM_W'(chan_addr_r[PAGE_BEAT_W-1:0]);
   assign chan_piece = (ROOM_W'(chan_left_r) <= chan_room) ? chan_left_r : HBUF_BEAT_W'(chan_room);
 
   always_ff @(posedge i_clk) begin
@@ -291,7 +297,7 @@ module jmd_jobq_ctx
       chan_addr_r   <= slot_addr_r[head_r];
       chan_offset_r <= '0;
     end else if (i_req_grant && !cand_desc_r) begin
-      chan_addr_r   <= {chan_addr_r[BEAT_ADDR_W-1:8] + 1'b1, 8'h00};
+      chan_addr_r   <= {chan_addr_r[BEAT_ADDR_W-1:PAGE_BEAT_W] + 1'b1, PAGE_BEAT_W'(0)};
       chan_offset_r <= chan_offset_r + HBUF_BEAT_W'(cand_len_r + 1'b1);
     end
   end
@@ -391,7 +397,8 @@ module jmd_jobq_ctx
   assign o_fault_set[FAULT_AXI] = beat_fail;
   assign o_fault_set[FAULT_DESC] = retire_bad;
   assign o_fault_set[FAULT_RING] = ring_fault;
-  assign o_fault_set[3] = 1'b0;
+  // Length errors come from jmd_sched
+  assign o_fault_set[FAULT_LEN] = 1'b0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin

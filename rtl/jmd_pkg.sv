@@ -207,6 +207,37 @@ package jmd_pkg;
     logic [LLR_PER_VEC-1:0][LLR_W-1:0] llr;
   } soft_vec_t;
 
+  // Sorted QR engine and its job queue
+  localparam int H_WORD_W = 2 * SAMPLE_W;  // one complex entry of a channel block
+  localparam int HBUF_BEAT_ENTRIES = AXI_DW / H_WORD_W;  // entries in a channel buffer beat
+  localparam int HBUF_INDEX_W = 6;  // beat index into a channel buffer
+  localparam int RSQ_SH_W = 6;  // normalizing shift of the reciprocal square root
+  localparam int QR_Y1_W = RSQ_W + 3;  // y1 scaled by up to 2^3 for the lanes
+  localparam int QR_SHIFT_W = 3;  // rounding position of a lane product
+  localparam int QR_CHUNKS = 3;  // row chunks of the working matrix
+  localparam int QR_CHUNK_W = 2;
+  localparam int QR_SUM_W = 40;  // lane product sums
+  localparam int QR_ACC_W = 42;  // column reductions
+  localparam int QR_WRITES = STORE_SOFT + 2;  // store entries of a job, Q^H in two halves
+  localparam int QR_OP_W = 3;
+  localparam logic [QR_OP_W-1:0] QR_OP_R = 3'd0;  // R entries of a column group
+  localparam logic [QR_OP_W-1:0] QR_OP_U = 3'd1;  // column update
+  localparam logic [QR_OP_W-1:0] QR_OP_N = 3'd2;  // column norms
+  localparam logic [QR_OP_W-1:0] QR_OP_Q = 3'd3;  // q of the pivot column
+  localparam logic [QR_OP_W-1:0] QR_OP_S = 3'd4;  // R' scaling
+
+  // Fields of a QR job that the engine keeps while it runs
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic [EPOCH_W-1:0] epoch;
+    logic bank;
+    logic [NR_W-1:0] nr;
+    logic [NT_W-1:0] nt;
+    mod_e mod;
+    logic [LLR_SCALE_W-1:0] llr_scale;
+    logic [CLAMP_W-1:0] clamp;
+  } qr_run_t;
+
   // Helpers
   function automatic int unsigned bits_per_dim(mod_e mod);
     case (mod)

@@ -1,81 +1,76 @@
-// Sequencer of the QR engine: pivot choice, step bookkeeping and the issue
-// of lane operations.
-//
-// A step starts once the last norm of the previous step is in. We pick the
-// pivot, run the reciprocal square root and issue q, then push the remaining
-// columns in groups through R entries (three chunk cycles), updates (three)
-// and new norms (two). The priority q > R > U > N > R' scaling keeps the long
-// R reductions in flight early, and a scoreboard fed by the datapath's
-// write-back pulses lets each dependent operation go out in the cycle its
-// input is written. The issue is decided a cycle ahead from the next state and
-// held in a register, because it steers the operand multiplexers of every
-// lane.
+// Sequencer of the QR engine. Each step picks the pivot from the last norms,
+// runs its reciprocal square root and issues q, then the R entries, updates
+// and new norms of the other column groups, with priority q > R > U > N > R'
+// scaling. A scoreboard of the datapath's write-back pulses lets every
+// dependent operation issue in the cycle its input is written, and the issue
+// is chosen a cycle ahead from the next state and held in a register.
 module jmd_sqrd_ctrl #(
     localparam int NT_MAX    = jmd_pkg::NT_MAX,
     localparam int LANE_COLS = jmd_pkg::QR_CMUL / NT_MAX,
     localparam int COL_W     = $clog2(NT_MAX),
     localparam int GROUPS    = NT_MAX / LANE_COLS,
     localparam int GROUP_W   = (GROUPS > 1) ? $clog2(GROUPS) : 1,
-    localparam int OP_W      = 3,
+    localparam int OP_W      = jmd_pkg::QR_OP_W,
+    localparam int CHUNK_W   = jmd_pkg::QR_CHUNK_W,
+    localparam int SHIFT_W   = jmd_pkg::QR_SHIFT_W,
+    localparam int SH_HALF_W = jmd_pkg::RSQ_SH_W - 1,
     localparam int NORM_W    = jmd_pkg::QR_NORM_W
 ) (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
     // job
-    input  logic                      i_start,
-    input  logic [ jmd_pkg::NT_W-1:0] i_nt,
-    input  logic [           COL_W:0] i_cols_loaded,
-    input  logic                      i_sigma_done,
-    output logic                      o_done,
-    output logic [         COL_W-1:0] o_pos           [   NT_MAX],
+    input  logic                        i_start,
+    input  logic [   jmd_pkg::NT_W-1:0] i_nt,
+    input  logic [             COL_W:0] i_cols_loaded,
+    input  logic                        i_sigma_done,
+    output logic                        o_done,
+    output logic [           COL_W-1:0] o_pos           [   NT_MAX],
     // pivot reciprocal square root
-    output logic                      o_rsq_valid,
-    output logic [        NORM_W-1:0] o_rsq_x,
-    input  logic                      i_rsq_valid,
-    input  logic [               4:0] i_rsq_sh_half,
-    input  logic [jmd_pkg::RSQ_W-1:0] i_rsq_y1,
-    output logic [         COL_W-1:0] o_step,
-    output logic                      o_deficient,
+    output logic                        o_rsq_valid,
+    output logic [          NORM_W-1:0] o_rsq_x,
+    input  logic                        i_rsq_valid,
+    input  logic [       SH_HALF_W-1:0] i_rsq_sh_half,
+    input  logic [  jmd_pkg::RSQ_W-1:0] i_rsq_y1,
+    output logic [           COL_W-1:0] o_step,
+    output logic                        o_deficient,
     // issue
-    output logic                      o_iss_valid,
-    output logic [          OP_W-1:0] o_iss_op,
-    output logic [               1:0] o_iss_chunk,
-    output logic                      o_iss_first,
-    output logic                      o_iss_last,
-    output logic [       GROUP_W-1:0] o_iss_group,
-    output logic [         COL_W-1:0] o_iss_col       [LANE_COLS],
-    output logic [     LANE_COLS-1:0] o_iss_col_valid,
-    output logic [jmd_pkg::RSQ_W+2:0] o_iss_y1,
-    output logic [               2:0] o_iss_shift,
+    output logic                        o_iss_valid,
+    output logic [            OP_W-1:0] o_iss_op,
+    output logic [         CHUNK_W-1:0] o_iss_chunk,
+    output logic                        o_iss_first,
+    output logic                        o_iss_last,
+    output logic [         GROUP_W-1:0] o_iss_group,
+    output logic [           COL_W-1:0] o_iss_col       [LANE_COLS],
+    output logic [       LANE_COLS-1:0] o_iss_col_valid,
+    output logic [jmd_pkg::QR_Y1_W-1:0] o_iss_y1,
+    output logic [         SHIFT_W-1:0] o_iss_shift,
     // write-back pulses
-    input  logic                      i_fb_q_valid,
-    input  logic                      i_fb_q_last,
-    input  logic                      i_fb_s_valid,
-    input  logic                      i_fb_s_last,
-    input  logic                      i_fb_u_valid,
-    input  logic [       GROUP_W-1:0] i_fb_u_group,
-    input  logic [               1:0] i_fb_u_chunk,
-    input  logic                      i_fb_r_valid,
-    input  logic [       GROUP_W-1:0] i_fb_r_group,
-    input  logic                      i_fb_n_valid,
-    input  logic [        NORM_W-1:0] i_fb_norm       [LANE_COLS],
-    input  logic [         COL_W-1:0] i_fb_n_col      [LANE_COLS],
-    input  logic [     LANE_COLS-1:0] i_fb_n_col_valid
+    input  logic                        i_fb_q_valid,
+    input  logic                        i_fb_q_last,
+    input  logic                        i_fb_s_valid,
+    input  logic                        i_fb_s_last,
+    input  logic                        i_fb_u_valid,
+    input  logic [         GROUP_W-1:0] i_fb_u_group,
+    input  logic [         CHUNK_W-1:0] i_fb_u_chunk,
+    input  logic                        i_fb_r_valid,
+    input  logic [         GROUP_W-1:0] i_fb_r_group,
+    input  logic                        i_fb_n_valid,
+    input  logic [          NORM_W-1:0] i_fb_norm       [LANE_COLS],
+    input  logic [           COL_W-1:0] i_fb_n_col      [LANE_COLS],
+    input  logic [       LANE_COLS-1:0] i_fb_n_col_valid
 );
 
   import jmd_pkg::*;
 
-  localparam logic [OP_W-1:0] OP_R = 3'd0;
-  localparam logic [OP_W-1:0] OP_U = 3'd1;
-  localparam logic [OP_W-1:0] OP_N = 3'd2;
-  localparam logic [OP_W-1:0] OP_Q = 3'd3;
-  localparam logic [OP_W-1:0] OP_S = 3'd4;
-
-  localparam int CHUNKS = 3;
+  localparam int CHUNKS = QR_CHUNKS;
+  localparam int N_CHUNKS = 2;
   localparam int Q_CYCLES = (CHUNKS + 2 * LANE_COLS - 1) / (2 * LANE_COLS);
   localparam int S_CYCLES = NT_MAX / (2 * LANE_COLS);
   localparam int LANE_COLS_LOG = $clog2(LANE_COLS);
   localparam int RSQ_LATENCY = 5;
+  localparam int TIMER_W = $clog2(RSQ_LATENCY);
+  // sh/2 = 4 j + e: y1 takes the scale 2^e and the lanes round at j
+  localparam int Y1_SCALE_W = 2;
 
   typedef enum logic [1:0] {
     PHASE_IDLE,
@@ -96,11 +91,11 @@ module jmd_sqrd_ctrl #(
   logic [GROUPS-1:0] grp_exists_r, grp_exists_nxt;
 
   // Scoreboard
-  logic [1:0] r_count_r[GROUPS], r_count_nxt[GROUPS];
+  logic [CHUNK_W-1:0] r_count_r[GROUPS], r_count_nxt[GROUPS];
   logic [GROUPS-1:0] r_done_r, r_done_nxt;
-  logic [1:0] u_count_r[GROUPS], u_count_nxt[GROUPS];
+  logic [CHUNK_W-1:0] u_count_r[GROUPS], u_count_nxt[GROUPS];
   logic [CHUNKS-1:0] u_done_r[GROUPS], u_done_nxt[GROUPS];
-  logic [1:0] n_count_r[GROUPS], n_count_nxt[GROUPS];
+  logic [CHUNK_W-1:0] n_count_r[GROUPS], n_count_nxt[GROUPS];
   logic n_lock_r, n_lock_nxt;
   logic [GROUP_W-1:0] n_lock_group_r, n_lock_group_nxt;
   logic [GROUP_W:0] norms_left_r, norms_left_nxt;
@@ -114,17 +109,17 @@ module jmd_sqrd_ctrl #(
   logic [COL_W-1:0] pivot_col_r, pivot_col_nxt;
   logic deficient_r, deficient_nxt;
   logic rsq_wait_r, rsq_wait_nxt;
-  logic [2:0] rsq_timer_r, rsq_timer_nxt;
+  logic [TIMER_W-1:0] rsq_timer_r, rsq_timer_nxt;
   logic q_avail_r, q_avail_nxt;
-  logic [1:0] q_count_r, q_count_nxt;
+  logic [CHUNK_W-1:0] q_count_r, q_count_nxt;
   logic q_ready_r, q_ready_nxt;
-  logic [1:0] s_count_r, s_count_nxt;
+  logic [CHUNK_W-1:0] s_count_r, s_count_nxt;
   logic s_done_r, s_done_nxt;
 
   // Issue register
   logic iss_valid_r, iss_valid_nxt;
   logic [OP_W-1:0] iss_op_r, iss_op_nxt;
-  logic [1:0] iss_chunk_r, iss_chunk_nxt;
+  logic [CHUNK_W-1:0] iss_chunk_r, iss_chunk_nxt;
   logic iss_first_r, iss_first_nxt;
   logic iss_last_r, iss_last_nxt;
   logic [GROUP_W-1:0] iss_group_r, iss_group_nxt;
@@ -281,15 +276,15 @@ module jmd_sqrd_ctrl #(
       // Issue bookkeeping
       if (iss_valid_r) begin
         case (iss_op_r)
-          OP_Q: begin
+          QR_OP_Q: begin
             q_count_nxt = q_count_r + 1'b1;
             if (iss_last_r) begin
               q_avail_nxt = 1'b0;
             end
           end
-          OP_R:    r_count_nxt[iss_group_r] = r_count_r[iss_group_r] + 1'b1;
-          OP_U:    u_count_nxt[iss_group_r] = u_count_r[iss_group_r] + 1'b1;
-          OP_N: begin
+          QR_OP_R: r_count_nxt[iss_group_r] = r_count_r[iss_group_r] + 1'b1;
+          QR_OP_U: u_count_nxt[iss_group_r] = u_count_r[iss_group_r] + 1'b1;
+          QR_OP_N: begin
             n_count_nxt[iss_group_r] = n_count_r[iss_group_r] + 1'b1;
             n_lock_nxt               = iss_first_r;
             n_lock_group_nxt         = iss_group_r;
@@ -330,7 +325,7 @@ module jmd_sqrd_ctrl #(
         pivot_col_nxt = best_col_r;
         deficient_nxt = best_norm_r < QR_RANK_MIN;
         rsq_wait_nxt  = 1'b1;
-        rsq_timer_nxt = 3'(RSQ_LATENCY - 1);
+        rsq_timer_nxt = TIMER_W'(RSQ_LATENCY - 1);
         q_count_nxt   = '0;
         q_ready_nxt   = 1'b0;
         for (int c = 0; c < NT_MAX; c++) begin
@@ -386,59 +381,59 @@ module jmd_sqrd_ctrl #(
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
       r_cand[g] = phase_nxt == PHASE_STEP && q_ready_nxt && grp_exists_nxt[g] &&
-          r_count_nxt[g] != 2'd3;
-      u_cand[g] = phase_nxt == PHASE_STEP && r_done_nxt[g] && u_count_nxt[g] != 2'd3;
+          r_count_nxt[g] != CHUNK_W'(CHUNKS);
+      u_cand[g] = phase_nxt == PHASE_STEP && r_done_nxt[g] && u_count_nxt[g] != CHUNK_W'(CHUNKS);
       if (n_lock_nxt) begin
         n_cand[g] = GROUP_W'(g) == n_lock_group_nxt &&
             (phase_nxt == PHASE_INIT || u_done_nxt[g][2]);
       end else begin
-        n_cand[g] = grp_exists_nxt[g] && n_count_nxt[g] == 2'd0 &&
+        n_cand[g] = grp_exists_nxt[g] && n_count_nxt[g] == '0 &&
             (phase_nxt == PHASE_INIT ? init_ready[g] : (u_done_nxt[g][0] && u_done_nxt[g][1]));
       end
     end
   end
 
-  assign q_go = phase_nxt == PHASE_STEP && q_count_nxt != 2'(Q_CYCLES) &&
+  assign q_go = phase_nxt == PHASE_STEP && q_count_nxt != CHUNK_W'(Q_CYCLES) &&
       (q_avail_nxt || (rsq_wait_nxt && rsq_timer_nxt == '0));
-  assign s_allowed = phase_nxt == PHASE_STEP && s_count_nxt != 2'(S_CYCLES) &&
+  assign s_allowed = phase_nxt == PHASE_STEP && s_count_nxt != CHUNK_W'(S_CYCLES) &&
       ((step_nxt == COL_W'(nt_nxt - 1'b1)) ||
-       (step_nxt == COL_W'(nt_nxt - 2'd2) && (r_done_nxt | ~grp_exists_nxt) == '1));
+       (step_nxt == COL_W'(nt_nxt - (COL_W + 1)'(2)) && (r_done_nxt | ~grp_exists_nxt) == '1));
 
   always_comb begin
     iss_valid_nxt = 1'b1;
-    iss_op_nxt    = OP_S;
+    iss_op_nxt    = QR_OP_S;
     iss_group_nxt = '0;
     iss_chunk_nxt = s_count_nxt;
-    iss_first_nxt = s_count_nxt == 2'd0;
-    iss_last_nxt  = s_count_nxt == 2'(S_CYCLES - 1);
+    iss_first_nxt = s_count_nxt == '0;
+    iss_last_nxt  = s_count_nxt == CHUNK_W'(S_CYCLES - 1);
     if (q_go) begin
-      iss_op_nxt    = OP_Q;
+      iss_op_nxt    = QR_OP_Q;
       iss_chunk_nxt = q_count_nxt;
-      iss_first_nxt = q_count_nxt == 2'd0;
-      iss_last_nxt  = q_count_nxt == 2'(Q_CYCLES - 1);
+      iss_first_nxt = q_count_nxt == '0;
+      iss_last_nxt  = q_count_nxt == CHUNK_W'(Q_CYCLES - 1);
     end else if (r_cand != '0) begin
-      iss_op_nxt    = OP_R;
+      iss_op_nxt    = QR_OP_R;
       iss_group_nxt = lowest(r_cand);
       iss_chunk_nxt = r_count_nxt[iss_group_nxt];
-      iss_first_nxt = iss_chunk_nxt == 2'd0;
-      iss_last_nxt  = iss_chunk_nxt == 2'd2;
+      iss_first_nxt = iss_chunk_nxt == '0;
+      iss_last_nxt  = iss_chunk_nxt == CHUNK_W'(CHUNKS - 1);
     end else if (u_cand != '0) begin
-      iss_op_nxt    = OP_U;
+      iss_op_nxt    = QR_OP_U;
       iss_group_nxt = lowest(u_cand);
       iss_chunk_nxt = u_count_nxt[iss_group_nxt];
-      iss_first_nxt = iss_chunk_nxt == 2'd0;
-      iss_last_nxt  = iss_chunk_nxt == 2'd2;
+      iss_first_nxt = iss_chunk_nxt == '0;
+      iss_last_nxt  = iss_chunk_nxt == CHUNK_W'(CHUNKS - 1);
     end else if (n_cand != '0) begin
-      iss_op_nxt    = OP_N;
+      iss_op_nxt    = QR_OP_N;
       iss_group_nxt = lowest(n_cand);
       iss_chunk_nxt = n_count_nxt[iss_group_nxt];
-      iss_first_nxt = iss_chunk_nxt == 2'd0;
-      iss_last_nxt  = iss_chunk_nxt == 2'd1;
+      iss_first_nxt = iss_chunk_nxt == '0;
+      iss_last_nxt  = iss_chunk_nxt == CHUNK_W'(N_CHUNKS - 1);
     end else if (!s_allowed) begin
       iss_valid_nxt = 1'b0;
     end
     for (int s = 0; s < LANE_COLS; s++) begin
-      iss_col_nxt[s] = (iss_op_nxt == OP_Q) ? pivot_col_nxt : grp_col_nxt[iss_group_nxt][s];
+      iss_col_nxt[s] = (iss_op_nxt == QR_OP_Q) ? pivot_col_nxt : grp_col_nxt[iss_group_nxt][s];
     end
     iss_col_valid_nxt = grp_col_valid_nxt[iss_group_nxt];
   end
@@ -531,8 +526,8 @@ module jmd_sqrd_ctrl #(
   // q = SAT(RND(a y1, 20 - sh/2), 16). We scale y1 by 2^((sh/2) mod 4), which
   // is exact, so the lanes round at one of five positions 19 - 4 j with
   // j = sh/8 instead of at any of twenty.
-  assign o_iss_y1 = deficient_r ? '0 : (jmd_pkg::RSQ_W + 3)'(i_rsq_y1) << i_rsq_sh_half[1:0];
-  assign o_iss_shift = i_rsq_sh_half[4:2];
+  assign o_iss_y1 = deficient_r ? '0 : QR_Y1_W'(i_rsq_y1) << i_rsq_sh_half[Y1_SCALE_W-1:0];
+  assign o_iss_shift = i_rsq_sh_half[SH_HALF_W-1:Y1_SCALE_W];
 
   assign o_done = phase_r == PHASE_STEP && step_r == COL_W'(nt_r - 1'b1) && q_ready_r && s_done_r;
   assign o_pos = pos_r;
@@ -542,7 +537,7 @@ module jmd_sqrd_ctrl #(
 `ifndef SYNTHESIS
   a_norm_pairs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    iss_valid_r && iss_op_r == OP_N && n_lock_r |-> iss_group_r == n_lock_group_r && !iss_first_r);
+    iss_valid_r && iss_op_r == QR_OP_N && n_lock_r |-> iss_group_r == n_lock_group_r && !iss_first_r);
 
   a_norm_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fb_n_valid |-> norms_left_r != '0);
@@ -553,7 +548,7 @@ module jmd_sqrd_ctrl #(
 
   a_r_after_q :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    iss_valid_r && iss_op_r == OP_R |-> q_ready_r);
+    iss_valid_r && iss_op_r == QR_OP_R |-> q_ready_r);
 
   a_rsq_on_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

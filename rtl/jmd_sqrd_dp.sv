@@ -1,5 +1,5 @@
-// Datapath of the QR engine: working matrix, q and R registers, the
-// multiplier lanes and the column reductions.
+// Datapath of the QR engine: working matrix, operand steering, the multiplier
+// lanes, the column reductions and the q and R registers.
 //
 // The lanes form a grid of NT_MAX rows by QR_CMUL / NT_MAX column slots. The
 // (Nr + Nt)-row working matrix is cut into three chunks of NT_MAX rows, so an
@@ -17,252 +17,208 @@ module jmd_sqrd_dp #(
     localparam int COL_W     = $clog2(NT_MAX),
     localparam int GROUPS    = NT_MAX / LANE_COLS,
     localparam int GROUP_W   = (GROUPS > 1) ? $clog2(GROUPS) : 1,
-    localparam int OP_W      = 3,
+    localparam int OP_W      = jmd_pkg::QR_OP_W,
+    localparam int CHUNK_W   = jmd_pkg::QR_CHUNK_W,
+    localparam int SHIFT_W   = jmd_pkg::QR_SHIFT_W,
     localparam int A_W       = jmd_pkg::QR_A_W,
     localparam int Q_W       = jmd_pkg::Q_W,
     localparam int R_W       = jmd_pkg::QR_R_W,
     localparam int NORM_W    = jmd_pkg::QR_NORM_W,
-    localparam int LOAD_W    = 4
+    localparam int WORD_W    = jmd_pkg::H_WORD_W,
+    localparam int LOAD_W    = jmd_pkg::HBUF_BEAT_ENTRIES
 ) (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
     // job
-    input  logic                             i_clear,
-    input  logic        [jmd_pkg::AMP_W-1:0] i_amp,
+    input  logic                               i_clear,
+    input  logic        [  jmd_pkg::AMP_W-1:0] i_amp,
     // channel load: four entries of column i_ld_col and up to three that
     // wrapped into the next column (rows 0 to 2, in slots 0 to 2)
-    input  logic        [        LOAD_W-1:0] i_ld_valid,
-    input  logic        [         ROW_W-1:0] i_ld_row        [   LOAD_W],
-    input  logic        [        LOAD_W-1:0] i_ld_wrap_valid,
-    input  logic        [         COL_W-1:0] i_ld_col,
-    input  logic        [              31:0] i_ld_data       [   LOAD_W],
-    input  logic        [              31:0] i_ld_wrap_data  [   LOAD_W],
-    input  logic                             i_sigma_we,
-    input  logic        [           A_W-2:0] i_sigma,
+    input  logic        [          LOAD_W-1:0] i_ld_valid,
+    input  logic        [           ROW_W-1:0] i_ld_row        [   LOAD_W],
+    input  logic        [          LOAD_W-1:0] i_ld_wrap_valid,
+    input  logic        [           COL_W-1:0] i_ld_col,
+    input  logic        [          WORD_W-1:0] i_ld_data       [   LOAD_W],
+    input  logic        [          WORD_W-1:0] i_ld_wrap_data  [   LOAD_W],
+    input  logic                               i_sigma_we,
+    input  logic        [             A_W-2:0] i_sigma,
     // issue
-    input  logic                             i_iss_valid,
-    input  logic        [          OP_W-1:0] i_iss_op,
-    input  logic        [               1:0] i_iss_chunk,
-    input  logic                             i_iss_first,
-    input  logic                             i_iss_last,
-    input  logic        [       GROUP_W-1:0] i_iss_group,
-    input  logic        [         COL_W-1:0] i_iss_col       [LANE_COLS],
-    input  logic        [     LANE_COLS-1:0] i_iss_col_valid,
-    input  logic        [         COL_W-1:0] i_iss_step,
-    input  logic        [jmd_pkg::RSQ_W+2:0] i_iss_y1,
-    input  logic        [               2:0] i_iss_shift,
+    input  logic                               i_iss_valid,
+    input  logic        [            OP_W-1:0] i_iss_op,
+    input  logic        [         CHUNK_W-1:0] i_iss_chunk,
+    input  logic                               i_iss_first,
+    input  logic                               i_iss_last,
+    input  logic        [         GROUP_W-1:0] i_iss_group,
+    input  logic        [           COL_W-1:0] i_iss_col       [LANE_COLS],
+    input  logic        [       LANE_COLS-1:0] i_iss_col_valid,
+    input  logic        [           COL_W-1:0] i_iss_step,
+    input  logic        [jmd_pkg::QR_Y1_W-1:0] i_iss_y1,
+    input  logic        [         SHIFT_W-1:0] i_iss_shift,
     // write-back pulses
-    output logic                             o_fb_q_valid,
-    output logic                             o_fb_q_last,
-    output logic                             o_fb_s_valid,
-    output logic                             o_fb_s_last,
-    output logic                             o_fb_u_valid,
-    output logic        [       GROUP_W-1:0] o_fb_u_group,
-    output logic        [               1:0] o_fb_u_chunk,
-    output logic                             o_fb_r_valid,
-    output logic        [       GROUP_W-1:0] o_fb_r_group,
-    output logic                             o_fb_n_valid,
-    output logic        [        NORM_W-1:0] o_fb_norm       [LANE_COLS],
-    output logic        [         COL_W-1:0] o_fb_n_col      [LANE_COLS],
-    output logic        [     LANE_COLS-1:0] o_fb_n_col_valid,
+    output logic                               o_fb_q_valid,
+    output logic                               o_fb_q_last,
+    output logic                               o_fb_s_valid,
+    output logic                               o_fb_s_last,
+    output logic                               o_fb_u_valid,
+    output logic        [         GROUP_W-1:0] o_fb_u_group,
+    output logic        [         CHUNK_W-1:0] o_fb_u_chunk,
+    output logic                               o_fb_r_valid,
+    output logic        [         GROUP_W-1:0] o_fb_r_group,
+    output logic                               o_fb_n_valid,
+    output logic        [          NORM_W-1:0] o_fb_norm       [LANE_COLS],
+    output logic        [           COL_W-1:0] o_fb_n_col      [LANE_COLS],
+    output logic        [       LANE_COLS-1:0] o_fb_n_col_valid,
     // results
-    output logic signed [           Q_W-1:0] o_qh_re         [   NT_MAX][NR_MAX],
-    output logic signed [           Q_W-1:0] o_qh_im         [   NT_MAX][NR_MAX],
-    output logic signed [           R_W-1:0] o_r_re          [   NT_MAX][NT_MAX],
-    output logic signed [           R_W-1:0] o_r_im          [   NT_MAX][NT_MAX]
+    output logic signed [             Q_W-1:0] o_qh_re         [   NT_MAX][NR_MAX],
+    output logic signed [             Q_W-1:0] o_qh_im         [   NT_MAX][NR_MAX],
+    output logic signed [             R_W-1:0] o_r_re          [   NT_MAX][NT_MAX],
+    output logic signed [             R_W-1:0] o_r_im          [   NT_MAX][NT_MAX]
 );
 
   import jmd_pkg::*;
 
-  localparam logic [OP_W-1:0] OP_R = 3'd0;
-  localparam logic [OP_W-1:0] OP_U = 3'd1;
-  localparam logic [OP_W-1:0] OP_N = 3'd2;
-  localparam logic [OP_W-1:0] OP_Q = 3'd3;
-  localparam logic [OP_W-1:0] OP_S = 3'd4;
-
-  localparam int CHUNKS = 3;
+  localparam int FACTORS = 4;
   localparam int X_W = A_W;
   localparam int Y_W = R_W;
-  localparam int SUM_W = 40;
-  localparam int ACC_W = 42;
-  localparam int TREE_LEVELS = $clog2(LANE_ROWS);
-  // R' = SAT(RND(R amp, 16), 18) rounds at position 15, which is j = 1
-  localparam logic [2:0] S_SHIFT = 3'd1;
-  localparam int R_ROUND = Q_FRAC - 1;
+  localparam int SUM_W = QR_SUM_W;
+  localparam int ACC_W = QR_ACC_W;
 
   if (NR_MAX != 2 * NT_MAX || LANE_COLS * NT_MAX != QR_CMUL || LANE_COLS < 1) begin : g_bad_build
     $error("jmd_sqrd_dp expects NR_MAX = 2 NT_MAX and QR_CMUL a multiple of NT_MAX");
   end
 
   // Pipeline tags
-  typedef struct packed {
-    logic [OP_W-1:0]                 op;
-    logic [1:0]                      chunk;
-    logic                            first;
-    logic                            last;
-    logic [GROUP_W-1:0]              group;
-    logic [LANE_COLS-1:0][COL_W-1:0] col;
-    logic [LANE_COLS-1:0]            col_valid;
-    logic [COL_W-1:0]                step;
-  } tag_t;
+  logic                 q_write;
+  logic                 s_write;
+  logic [  CHUNK_W-1:0] prod_chunk;
+  logic                 prod_last;
+  logic [    COL_W-1:0] prod_step;
+  logic                 u_write;
+  logic [  CHUNK_W-1:0] sum_chunk;
+  logic [  GROUP_W-1:0] sum_group;
+  logic [    COL_W-1:0] sum_col          [LANE_COLS];
+  logic [LANE_COLS-1:0] sum_col_valid;
+  logic                 r_step;
+  logic                 r_done;
+  logic                 r_first;
+  logic [  GROUP_W-1:0] tree_r_group;
+  logic [    COL_W-1:0] tree_r_row;
+  logic [    COL_W-1:0] tree_r_col       [LANE_COLS];
+  logic [LANE_COLS-1:0] tree_r_col_valid;
+  logic                 n_step;
+  logic                 n_done;
+  logic                 n_first;
+  logic [    COL_W-1:0] tree_n_col       [LANE_COLS];
+  logic [LANE_COLS-1:0] tree_n_col_valid;
 
-  tag_t                   iss_tag;
-  tag_t                   tag_r          [          4];
-  logic [            3:0] tag_valid_r;
-  tag_t                   tree_r_tag_r   [TREE_LEVELS];
-  logic [TREE_LEVELS-1:0] tree_r_valid_r;
-  tag_t                   tree_n_tag_r   [TREE_LEVELS];
-  logic [TREE_LEVELS-1:0] tree_n_valid_r;
+  jmd_sqrd_tag u_tag (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_iss_valid    (i_iss_valid),
+      .i_iss_op       (i_iss_op),
+      .i_iss_chunk    (i_iss_chunk),
+      .i_iss_first    (i_iss_first),
+      .i_iss_last     (i_iss_last),
+      .i_iss_group    (i_iss_group),
+      .i_iss_col      (i_iss_col),
+      .i_iss_col_valid(i_iss_col_valid),
+      .i_iss_step     (i_iss_step),
+      .o_q_write      (q_write),
+      .o_s_write      (s_write),
+      .o_prod_chunk   (prod_chunk),
+      .o_prod_last    (prod_last),
+      .o_prod_step    (prod_step),
+      .o_u_write      (u_write),
+      .o_sum_chunk    (sum_chunk),
+      .o_sum_group    (sum_group),
+      .o_sum_col      (sum_col),
+      .o_sum_col_valid(sum_col_valid),
+      .o_r_step       (r_step),
+      .o_r_done       (r_done),
+      .o_r_first      (r_first),
+      .o_r_group      (tree_r_group),
+      .o_r_row        (tree_r_row),
+      .o_r_col        (tree_r_col),
+      .o_r_col_valid  (tree_r_col_valid),
+      .o_n_step       (n_step),
+      .o_n_done       (n_done),
+      .o_n_first      (n_first),
+      .o_n_col        (tree_n_col),
+      .o_n_col_valid  (tree_n_col_valid)
+  );
 
-  always_comb begin
-    iss_tag.op        = i_iss_op;
-    iss_tag.chunk     = i_iss_chunk;
-    iss_tag.first     = i_iss_first;
-    iss_tag.last      = i_iss_last;
-    iss_tag.group     = i_iss_group;
-    iss_tag.col_valid = i_iss_col_valid;
-    iss_tag.step      = i_iss_step;
-    for (int s = 0; s < LANE_COLS; s++) begin
-      iss_tag.col[s] = i_iss_col[s];
-    end
-  end
+  // Working matrix
+  logic        [ROWS-1:0][NT_MAX-1:0][A_W-1:0] a_re;
+  logic        [ROWS-1:0][NT_MAX-1:0][A_W-1:0] a_im;
+  logic signed [ A_W-1:0]                      lane_upd_re[LANE_ROWS][LANE_COLS];
+  logic signed [ A_W-1:0]                      lane_upd_im[LANE_ROWS][LANE_COLS];
 
-  always_ff @(posedge i_clk) begin
-    tag_r[0]        <= iss_tag;
-    tag_r[1]        <= tag_r[0];
-    tag_r[2]        <= tag_r[1];
-    tag_r[3]        <= tag_r[2];
-    tree_r_tag_r[0] <= tag_r[2];
-    tree_n_tag_r[0] <= tag_r[3];
-    for (int level = 1; level < TREE_LEVELS; level++) begin
-      tree_r_tag_r[level] <= tree_r_tag_r[level-1];
-      tree_n_tag_r[level] <= tree_n_tag_r[level-1];
-    end
-  end
+  jmd_sqrd_matrix u_matrix (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_clear        (i_clear),
+      .i_ld_valid     (i_ld_valid),
+      .i_ld_row       (i_ld_row),
+      .i_ld_wrap_valid(i_ld_wrap_valid),
+      .i_ld_col       (i_ld_col),
+      .i_ld_data      (i_ld_data),
+      .i_ld_wrap_data (i_ld_wrap_data),
+      .i_sigma_we     (i_sigma_we),
+      .i_sigma        (i_sigma),
+      .i_u_write      (u_write),
+      .i_u_chunk      (sum_chunk),
+      .i_u_col        (sum_col),
+      .i_u_col_valid  (sum_col_valid),
+      .i_upd_re       (lane_upd_re),
+      .i_upd_im       (lane_upd_im),
+      .o_a_re         (a_re),
+      .o_a_im         (a_im)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tag_valid_r    <= '0;
-      tree_r_valid_r <= '0;
-      tree_n_valid_r <= '0;
-    end else begin
-      tag_valid_r    <= {tag_valid_r[2:0], i_iss_valid};
-      tree_r_valid_r <= {tree_r_valid_r[TREE_LEVELS-2:0], tag_valid_r[2]};
-      tree_n_valid_r <= {tree_n_valid_r[TREE_LEVELS-2:0], tag_valid_r[3]};
-    end
-  end
+  // Operand steering
+  logic        [   ROWS-1:0][Q_W-1:0] q_re;
+  logic        [   ROWS-1:0][Q_W-1:0] q_im;
+  logic signed [    R_W-1:0]          rg_re     [   GROUPS][LANE_COLS];
+  logic signed [    R_W-1:0]          rg_im     [   GROUPS][LANE_COLS];
+  logic signed [    R_W-1:0]          r_re      [   NT_MAX][   NT_MAX];
+  logic signed [    R_W-1:0]          r_im      [   NT_MAX][   NT_MAX];
+  logic signed [    X_W-1:0]          lane_x    [LANE_ROWS][LANE_COLS] [FACTORS];
+  logic signed [    Y_W-1:0]          lane_y    [LANE_ROWS][LANE_COLS] [FACTORS];
+  logic signed [    A_W-1:0]          lane_a_re [LANE_ROWS][LANE_COLS];
+  logic signed [    A_W-1:0]          lane_a_im [LANE_ROWS][LANE_COLS];
+  logic        [SHIFT_W-1:0]          lane_shift[LANE_ROWS][LANE_COLS];
 
-  // Each stage reads only the tag fields it needs
-  /* verilator lint_off UNUSEDSIGNAL */
-  tag_t prod_tag;
-  tag_t sum_tag;
-  tag_t tree_r_tag;
-  tag_t tree_n_tag;
-  tag_t r_write_tag_r;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic prod_valid;
-  logic sum_valid;
-  logic tree_r_valid;
-  logic tree_n_valid;
-
-  assign prod_tag     = tag_r[1];
-  assign prod_valid   = tag_valid_r[1];
-  assign sum_tag      = tag_r[2];
-  assign sum_valid    = tag_valid_r[2];
-  assign tree_r_tag   = tree_r_tag_r[TREE_LEVELS-1];
-  assign tree_r_valid = tree_r_valid_r[TREE_LEVELS-1];
-  assign tree_n_tag   = tree_n_tag_r[TREE_LEVELS-1];
-  assign tree_n_valid = tree_n_valid_r[TREE_LEVELS-1];
-
-  // Storage. The working matrix and q are packed, so synthesis keeps them as
-  // flops rather than inferring a memory from the indexed lane reads.
-  logic        [ ROWS-1:0][NT_MAX-1:0][A_W-1:0] a_re_r;
-  logic        [ ROWS-1:0][NT_MAX-1:0][A_W-1:0] a_im_r;
-  logic        [ ROWS-1:0][   Q_W-1:0]          q_re_r;
-  logic        [ ROWS-1:0][   Q_W-1:0]          q_im_r;
-  logic signed [  Q_W-1:0]                      qh_re_r       [   NT_MAX][   NR_MAX];
-  logic signed [  Q_W-1:0]                      qh_im_r       [   NT_MAX][   NR_MAX];
-  logic signed [  R_W-1:0]                      rg_re_r       [   GROUPS][LANE_COLS];
-  logic signed [  R_W-1:0]                      rg_im_r       [   GROUPS][LANE_COLS];
-  logic signed [  R_W-1:0]                      r_re_r        [   NT_MAX][   NT_MAX];
-  logic signed [  R_W-1:0]                      r_im_r        [   NT_MAX][   NT_MAX];
+  jmd_sqrd_operand u_operand (
+      .i_iss_op   (i_iss_op),
+      .i_iss_chunk(i_iss_chunk),
+      .i_iss_group(i_iss_group),
+      .i_iss_col  (i_iss_col),
+      .i_iss_y1   (i_iss_y1),
+      .i_iss_shift(i_iss_shift),
+      .i_amp      (i_amp),
+      .i_a_re     (a_re),
+      .i_a_im     (a_im),
+      .i_q_re     (q_re),
+      .i_q_im     (q_im),
+      .i_rg_re    (rg_re),
+      .i_rg_im    (rg_im),
+      .i_r_re     (r_re),
+      .i_r_im     (r_im),
+      .o_x        (lane_x),
+      .o_y        (lane_y),
+      .o_a_re     (lane_a_re),
+      .o_a_im     (lane_a_im),
+      .o_shift    (lane_shift)
+  );
 
   // Lanes
-  logic signed [  A_W-1:0]                      lane_rnd      [LANE_ROWS][LANE_COLS] [4];
-  logic signed [SUM_W-1:0]                      lane_sum_re   [LANE_ROWS][LANE_COLS];
-  logic signed [SUM_W-1:0]                      lane_sum_im   [LANE_ROWS][LANE_COLS];
-  logic signed [  A_W-1:0]                      lane_upd_re   [LANE_ROWS][LANE_COLS];
-  logic signed [  A_W-1:0]                      lane_upd_im   [LANE_ROWS][LANE_COLS];
-  logic signed [SUM_W-1:0]                      lane_norm_part[LANE_ROWS][LANE_COLS];
+  logic signed [  A_W-1:0] lane_rnd      [LANE_ROWS][LANE_COLS] [FACTORS];
+  logic signed [SUM_W-1:0] lane_sum_re   [LANE_ROWS][LANE_COLS];
+  logic signed [SUM_W-1:0] lane_sum_im   [LANE_ROWS][LANE_COLS];
+  logic signed [SUM_W-1:0] lane_norm_part[LANE_ROWS][LANE_COLS];
 
   for (genvar l = 0; l < LANE_ROWS; l++) begin : g_row
     for (genvar s = 0; s < LANE_COLS; s++) begin : g_col
-      logic        [      1:0] chunk_a;
-      logic        [COL_W-1:0] col;
-      logic        [ROW_W-1:0] row_a;
-      logic                    use_b;
-      logic signed [  A_W-1:0] aa_re;
-      logic signed [  A_W-1:0] aa_im;
-      logic signed [  A_W-1:0] ab_re;
-      logic signed [  A_W-1:0] ab_im;
-      logic signed [  X_W-1:0] qa_re;
-      logic signed [  X_W-1:0] qa_im;
-      logic signed [  X_W-1:0] qa_im_neg;
-      logic signed [  Y_W-1:0] rg_re;
-      logic signed [  Y_W-1:0] rg_im;
-      logic        [COL_W-1:0] s_col;
-      logic signed [  X_W-1:0] x         [4];
-      logic signed [  Y_W-1:0] y         [4];
-      logic        [      2:0] shift;
-
-      // Operand steering
-      always_comb begin
-        case (i_iss_op)
-          OP_N:    chunk_a = (i_iss_chunk == 2'd0) ? 2'd0 : 2'd2;
-          OP_Q:    chunk_a = 2'(2 * (s + LANE_COLS * int'(i_iss_chunk)));
-          default: chunk_a = i_iss_chunk;
-        endcase
-        col = i_iss_col[s];
-        row_a = ROW_W'(chunk_a) * ROW_W'(LANE_ROWS) + ROW_W'(l);
-        use_b = (i_iss_op == OP_N && i_iss_chunk == 2'd0) || (i_iss_op == OP_Q && chunk_a == 2'd0);
-        aa_re = a_re_r[row_a][col];
-        aa_im = a_im_r[row_a][col];
-        ab_re = use_b ? a_re_r[LANE_ROWS+l][col] : '0;
-        ab_im = use_b ? a_im_r[LANE_ROWS+l][col] : '0;
-        qa_re = X_W'($signed(q_re_r[row_a]));
-        qa_im = X_W'($signed(q_im_r[row_a]));
-        qa_im_neg = -qa_im;
-        rg_re = rg_re_r[i_iss_group][s];
-        rg_im = rg_im_r[i_iss_group][s];
-        s_col = COL_W'(2 * (LANE_COLS * int'(i_iss_chunk) + s));
-        shift = i_iss_shift;
-        case (i_iss_op)
-          // The subtracted product takes a negated q component, so the lane
-          // only ever adds
-          OP_R: begin
-            x = '{qa_re, qa_im, qa_re, qa_im_neg};
-            y = '{Y_W'(aa_re), Y_W'(aa_im), Y_W'(aa_im), Y_W'(aa_re)};
-          end
-          OP_U: begin
-            x = '{qa_re, qa_im_neg, qa_re, qa_im};
-            y = '{rg_re, rg_im, rg_im, rg_re};
-          end
-          OP_Q: begin
-            x = '{aa_re, aa_im, ab_re, ab_im};
-            y = '{4{Y_W'(i_iss_y1)}};
-          end
-          OP_S: begin
-            x = '{4{X_W'(i_amp)}};
-            y = '{r_re_r[l][s_col], r_im_r[l][s_col], r_re_r[l][s_col+1], r_im_r[l][s_col+1]};
-            shift = S_SHIFT;
-          end
-          default: begin
-            x = '{aa_re, aa_im, ab_re, ab_im};
-            y = '{Y_W'(aa_re), Y_W'(aa_im), Y_W'(ab_re), Y_W'(ab_im)};
-          end
-        endcase
-      end
-
       jmd_sqrd_lane #(
           .X_W  (X_W),
           .Y_W  (Y_W),
@@ -272,11 +228,11 @@ module jmd_sqrd_dp #(
       ) u_lane (
           .i_clk      (i_clk),
           .i_op       (i_iss_op),
-          .i_x        (x),
-          .i_y        (y),
-          .i_a_re     (aa_re),
-          .i_a_im     (aa_im),
-          .i_shift    (shift),
+          .i_x        (lane_x[l][s]),
+          .i_y        (lane_y[l][s]),
+          .i_a_re     (lane_a_re[l][s]),
+          .i_a_im     (lane_a_im[l][s]),
+          .i_shift    (lane_shift[l][s]),
           .o_rnd      (lane_rnd[l][s]),
           .o_sum_re   (lane_sum_re[l][s]),
           .o_sum_im   (lane_sum_im[l][s]),
@@ -287,82 +243,10 @@ module jmd_sqrd_dp #(
     end
   end
 
-  // Working matrix
-  logic u_write;
-
-  assign u_write = sum_valid && sum_tag.op == OP_U;
-
-  always_ff @(posedge i_clk) begin
-    for (int i = 0; i < ROWS; i++) begin
-      for (int j = 0; j < NT_MAX; j++) begin
-        if (i_clear) begin
-          a_re_r[i][j] <= '0;
-          a_im_r[i][j] <= '0;
-        end else begin
-          if (i < NR_MAX) begin
-            if (i_ld_valid[i%LOAD_W] && i_ld_row[i%LOAD_W] == ROW_W'(i) &&
-                i_ld_col == COL_W'(j)) begin
-              a_re_r[i][j] <= A_W'($signed(i_ld_data[i%LOAD_W][15:0]));
-              a_im_r[i][j] <= A_W'($signed(i_ld_data[i%LOAD_W][31:16]));
-            end
-            if (i < LOAD_W && i_ld_wrap_valid[i%LOAD_W] && i_ld_col + COL_W'(1) == COL_W'(j)) begin
-              a_re_r[i][j] <= A_W'($signed(i_ld_wrap_data[i%LOAD_W][15:0]));
-              a_im_r[i][j] <= A_W'($signed(i_ld_wrap_data[i%LOAD_W][31:16]));
-            end
-          end
-          if (i_sigma_we && i == NR_MAX + j) begin
-            a_re_r[i][j] <= A_W'(i_sigma);
-          end
-          for (int s = 0; s < LANE_COLS; s++) begin
-            if (u_write && sum_tag.chunk == 2'(i / LANE_ROWS) && sum_tag.col_valid[s] &&
-                sum_tag.col[s] == COL_W'(j)) begin
-              a_re_r[i][j] <= lane_upd_re[i%LANE_ROWS][s];
-              a_im_r[i][j] <= lane_upd_im[i%LANE_ROWS][s];
-            end
-          end
-        end
-      end
-    end
-  end
-
   // Column reductions
   logic signed [ACC_W-1:0] tree_r_re_out[LANE_COLS];
   logic signed [ACC_W-1:0] tree_r_im_out[LANE_COLS];
   logic signed [ACC_W-1:0] tree_n_out   [LANE_COLS];
-  logic signed [ACC_W-1:0] acc_re_r     [LANE_COLS];
-  logic signed [ACC_W-1:0] acc_im_r     [LANE_COLS];
-  logic signed [ACC_W-1:0] acc_n_r      [LANE_COLS];
-  logic signed [ACC_W-1:0] r_sum_re     [LANE_COLS];
-  logic signed [ACC_W-1:0] r_sum_im     [LANE_COLS];
-  logic signed [ACC_W-1:0] n_sum        [LANE_COLS];
-  logic signed [ACC_W-1:0] r_final_re_r [LANE_COLS];
-  logic signed [ACC_W-1:0] r_final_im_r [LANE_COLS];
-  logic signed [  R_W-1:0] r_value_re   [LANE_COLS];
-  logic signed [  R_W-1:0] r_value_im   [LANE_COLS];
-  logic                    r_step;
-  logic                    r_done;
-  logic                    r_write_r;
-  logic                    n_step;
-  logic                    n_done;
-
-  assign r_step = tree_r_valid && tree_r_tag.op == OP_R;
-  assign r_done = r_step && tree_r_tag.last;
-  assign n_step = tree_n_valid && tree_n_tag.op == OP_N;
-  assign n_done = n_step && tree_n_tag.last;
-
-  function automatic logic signed [R_W-1:0] r_saturate(input logic signed [ACC_W-1:0] sum);
-    logic signed [ACC_W-1:0] shifted;
-    logic signed [ACC_W-1:0] limit;
-    shifted = sum >>> (R_ROUND + 1);
-    limit   = ACC_W'((1 << (R_W - 1)) - 1);
-    if (shifted > limit) begin
-      return R_W'(limit);
-    end else if (shifted < -limit) begin
-      return -R_W'(limit);
-    end else begin
-      return shifted[R_W-1:0];
-    end
-  endfunction
 
   for (genvar s = 0; s < LANE_COLS; s++) begin : g_reduce
     logic signed [ACC_W-1:0] r_re_in[LANE_ROWS];
@@ -401,139 +285,85 @@ module jmd_sqrd_dp #(
         .i_in (n_in),
         .o_sum(tree_n_out[s])
     );
-
-    // The first chunk of R starts from 2^13, the rounding offset
-    assign r_sum_re[s] = (tree_r_tag.first ? ACC_W'(1 << R_ROUND) : acc_re_r[s]) + tree_r_re_out[s];
-    assign r_sum_im[s] = (tree_r_tag.first ? ACC_W'(1 << R_ROUND) : acc_im_r[s]) + tree_r_im_out[s];
-    assign n_sum[s] = (tree_n_tag.first ? '0 : acc_n_r[s]) + tree_n_out[s];
-    assign r_value_re[s] = r_saturate(r_final_re_r[s]);
-    assign r_value_im[s] = r_saturate(r_final_im_r[s]);
-
-    always_ff @(posedge i_clk) begin
-      if (r_step) begin
-        acc_re_r[s] <= r_sum_re[s];
-        acc_im_r[s] <= r_sum_im[s];
-      end
-      if (r_done) begin
-        r_final_re_r[s] <= r_sum_re[s];
-        r_final_im_r[s] <= r_sum_im[s];
-      end
-      if (n_step) begin
-        acc_n_r[s] <= n_sum[s];
-      end
-    end
   end
 
-  // q, Q^H rows and R' scaling, two cycles after issue
-  logic q_write;
-  logic s_write;
+  logic                        r_write;
+  logic        [  GROUP_W-1:0] r_group;
+  logic        [    COL_W-1:0] r_row;
+  logic        [    COL_W-1:0] r_col       [LANE_COLS];
+  logic        [LANE_COLS-1:0] r_col_valid;
+  logic signed [      R_W-1:0] r_value_re  [LANE_COLS];
+  logic signed [      R_W-1:0] r_value_im  [LANE_COLS];
 
-  assign q_write = prod_valid && prod_tag.op == OP_Q;
-  assign s_write = prod_valid && prod_tag.op == OP_S;
+  jmd_sqrd_accum u_accum (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_r_step     (r_step),
+      .i_r_done     (r_done),
+      .i_r_first    (r_first),
+      .i_r_group    (tree_r_group),
+      .i_r_row      (tree_r_row),
+      .i_r_col      (tree_r_col),
+      .i_r_col_valid(tree_r_col_valid),
+      .i_r_sum_re   (tree_r_re_out),
+      .i_r_sum_im   (tree_r_im_out),
+      .i_n_step     (n_step),
+      .i_n_done     (n_done),
+      .i_n_first    (n_first),
+      .i_n_col      (tree_n_col),
+      .i_n_col_valid(tree_n_col_valid),
+      .i_n_sum      (tree_n_out),
+      .o_r_write    (r_write),
+      .o_r_group    (r_group),
+      .o_r_row      (r_row),
+      .o_r_col      (r_col),
+      .o_r_col_valid(r_col_valid),
+      .o_r_re       (r_value_re),
+      .o_r_im       (r_value_im),
+      .o_n_valid    (o_fb_n_valid),
+      .o_norm       (o_fb_norm),
+      .o_n_col      (o_fb_n_col),
+      .o_n_col_valid(o_fb_n_col_valid)
+  );
 
-  always_ff @(posedge i_clk) begin
-    for (int l = 0; l < LANE_ROWS; l++) begin
-      for (int s = 0; s < LANE_COLS; s++) begin
-        for (int half = 0; half < 2; half++) begin
-          if (q_write) begin
-            for (int c = 0; c < CHUNKS; c++) begin
-              if (c == 2 * (s + LANE_COLS * int'(prod_tag.chunk)) + half) begin
-                q_re_r[c*LANE_ROWS+l] <= Q_W'(lane_rnd[l][s][2*half]);
-                q_im_r[c*LANE_ROWS+l] <= Q_W'(lane_rnd[l][s][2*half+1]);
-                if (c < 2) begin
-                  qh_re_r[prod_tag.step][c*LANE_ROWS+l] <= Q_W'(lane_rnd[l][s][2*half]);
-                  qh_im_r[prod_tag.step][c*LANE_ROWS+l] <= Q_W'(lane_rnd[l][s][2*half+1]);
-                end
-              end
-            end
-          end
-          if (s_write) begin
-            r_re_r[l][2*(LANE_COLS*prod_tag.chunk+s)+half] <= R_W'(lane_rnd[l][s][2*half]);
-            r_im_r[l][2*(LANE_COLS*prod_tag.chunk+s)+half] <= R_W'(lane_rnd[l][s][2*half+1]);
-          end
-        end
-      end
-    end
-    if (r_write_r) begin
-      for (int s = 0; s < LANE_COLS; s++) begin
-        rg_re_r[r_write_tag_r.group][s] <= r_value_re[s];
-        rg_im_r[r_write_tag_r.group][s] <= r_value_im[s];
-        if (r_write_tag_r.col_valid[s]) begin
-          r_re_r[r_write_tag_r.step][r_write_tag_r.col[s]] <= r_value_re[s];
-          r_im_r[r_write_tag_r.step][r_write_tag_r.col[s]] <= r_value_im[s];
-        end
-      end
-    end
-  end
+  // q, Q^H rows and R
+  jmd_sqrd_result u_result (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_q_write    (q_write),
+      .i_s_write    (s_write),
+      .i_prod_chunk (prod_chunk),
+      .i_prod_step  (prod_step),
+      .i_rnd        (lane_rnd),
+      .i_r_write    (r_write),
+      .i_r_group    (r_group),
+      .i_r_row      (r_row),
+      .i_r_col      (r_col),
+      .i_r_col_valid(r_col_valid),
+      .i_r_re       (r_value_re),
+      .i_r_im       (r_value_im),
+      .o_q_re       (q_re),
+      .o_q_im       (q_im),
+      .o_qh_re      (o_qh_re),
+      .o_qh_im      (o_qh_im),
+      .o_rg_re      (rg_re),
+      .o_rg_im      (rg_im),
+      .o_r_re       (r_re),
+      .o_r_im       (r_im)
+  );
 
-  // Finished R entries are saturated and written a cycle after the last
-  // chunk is summed, so the wide sum and the saturation sit in separate
-  // stages
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      r_write_r <= 1'b0;
-    end else begin
-      r_write_r <= r_done;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (r_done) begin
-      r_write_tag_r <= tree_r_tag;
-    end
-  end
-
-  // Norms out
-  logic                 fb_n_valid_r;
-  logic [   NORM_W-1:0] fb_norm_r        [LANE_COLS];
-  logic [    COL_W-1:0] fb_n_col_r       [LANE_COLS];
-  logic [LANE_COLS-1:0] fb_n_col_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fb_n_valid_r <= 1'b0;
-    end else begin
-      fb_n_valid_r <= n_done;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (n_done) begin
-      for (int s = 0; s < LANE_COLS; s++) begin
-        fb_norm_r[s]  <= NORM_W'(n_sum[s]);
-        fb_n_col_r[s] <= tree_n_tag.col[s];
-      end
-      fb_n_col_valid_r <= tree_n_tag.col_valid;
-    end
-  end
+  assign o_r_re       = r_re;
+  assign o_r_im       = r_im;
 
   // Feedback
-  assign o_fb_q_valid     = q_write;
-  assign o_fb_q_last      = prod_tag.last;
-  assign o_fb_s_valid     = s_write;
-  assign o_fb_s_last      = prod_tag.last;
-  assign o_fb_u_valid     = u_write;
-  assign o_fb_u_group     = sum_tag.group;
-  assign o_fb_u_chunk     = sum_tag.chunk;
-  assign o_fb_r_valid     = r_write_r;
-  assign o_fb_r_group     = r_write_tag_r.group;
-  assign o_fb_n_valid     = fb_n_valid_r;
-  assign o_fb_norm        = fb_norm_r;
-  assign o_fb_n_col       = fb_n_col_r;
-  assign o_fb_n_col_valid = fb_n_col_valid_r;
-
-  assign o_qh_re          = qh_re_r;
-  assign o_qh_im          = qh_im_r;
-  assign o_r_re           = r_re_r;
-  assign o_r_im           = r_im_r;
-
-`ifndef SYNTHESIS
-  a_r_write_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(r_write_r && s_write));
-
-  a_update_after_load :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(u_write && (i_ld_valid != '0 || i_ld_wrap_valid != '0 || i_sigma_we)));
-`endif
+  assign o_fb_q_valid = q_write;
+  assign o_fb_q_last  = prod_last;
+  assign o_fb_s_valid = s_write;
+  assign o_fb_s_last  = prod_last;
+  assign o_fb_u_valid = u_write;
+  assign o_fb_u_group = sum_group;
+  assign o_fb_u_chunk = sum_chunk;
+  assign o_fb_r_valid = r_write;
+  assign o_fb_r_group = r_group;
 
 endmodule

@@ -3,49 +3,54 @@
 // The operands arrive already steered, and negated where a product is
 // subtracted. Stage 1 registers them, stage 2 multiplies, stage 3 adds the
 // products in pairs (complex sums or squared magnitudes), and the outputs are
-// taken from whichever stage the operation needs: rounded single products after stage 2 (q and R' scaling), the
-// updated working entry after stage 3, and the per-lane norm part in stage 4.
+// taken from whichever stage the operation needs: rounded single products
+// after stage 2 (q and R' scaling), the updated working entry after stage 3,
+// and the per-lane norm part in stage 4.
 module jmd_sqrd_lane #(
-    parameter  int X_W    = 18,
-    parameter  int Y_W    = 20,
-    parameter  int A_W    = 18,
-    parameter  int SUM_W  = 40,
-    parameter  int OP_W   = 3,
-    localparam int PROD_W = X_W + Y_W
+    parameter  int X_W     = jmd_pkg::QR_A_W,
+    parameter  int Y_W     = jmd_pkg::QR_R_W,
+    parameter  int A_W     = jmd_pkg::QR_A_W,
+    parameter  int SUM_W   = jmd_pkg::QR_SUM_W,
+    parameter  int OP_W    = jmd_pkg::QR_OP_W,
+    localparam int PROD_W  = X_W + Y_W,
+    localparam int SHIFT_W = jmd_pkg::QR_SHIFT_W,
+    localparam int FACTORS = 4
 ) (
-    input  logic                    i_clk,
+    input  logic                      i_clk,
     // operands, issue cycle
-    input  logic        [ OP_W-1:0] i_op,
-    input  logic signed [  X_W-1:0] i_x        [4],
-    input  logic signed [  Y_W-1:0] i_y        [4],
-    input  logic signed [  A_W-1:0] i_a_re,
-    input  logic signed [  A_W-1:0] i_a_im,
-    input  logic        [      2:0] i_shift,
+    input  logic        [   OP_W-1:0] i_op,
+    input  logic signed [    X_W-1:0] i_x        [FACTORS],
+    input  logic signed [    Y_W-1:0] i_y        [FACTORS],
+    input  logic signed [    A_W-1:0] i_a_re,
+    input  logic signed [    A_W-1:0] i_a_im,
+    input  logic        [SHIFT_W-1:0] i_shift,
     // two cycles after issue
-    output logic signed [  A_W-1:0] o_rnd      [4],
+    output logic signed [    A_W-1:0] o_rnd      [FACTORS],
     // three cycles after issue
-    output logic signed [SUM_W-1:0] o_sum_re,
-    output logic signed [SUM_W-1:0] o_sum_im,
-    output logic signed [  A_W-1:0] o_upd_re,
-    output logic signed [  A_W-1:0] o_upd_im,
+    output logic signed [  SUM_W-1:0] o_sum_re,
+    output logic signed [  SUM_W-1:0] o_sum_im,
+    output logic signed [    A_W-1:0] o_upd_re,
+    output logic signed [    A_W-1:0] o_upd_im,
     // four cycles after issue
-    output logic signed [SUM_W-1:0] o_norm_part
+    output logic signed [  SUM_W-1:0] o_norm_part
 );
 
-  // Operation code of q, shared with jmd_sqrd_ctrl and jmd_sqrd_dp
-  localparam logic [OP_W-1:0] OP_Q = 3'd3;
+  localparam logic [OP_W-1:0] OP_Q = OP_W'(jmd_pkg::QR_OP_Q);
+  // Rounding position 19 - 4 j of a single product, j from i_shift
+  localparam int ROUND_TOP = 19;
+  localparam int ROUND_STEP = 4;
 
   localparam int Q_SAT_W = jmd_pkg::Q_W;
   localparam int S_SAT_W = jmd_pkg::R_W;
   localparam int UPD_SHIFT = jmd_pkg::Q_FRAC - 1;
 
   // Operand registers
-  logic signed [ X_W-1:0] x_r      [4];
-  logic signed [ Y_W-1:0] y_r      [4];
-  logic        [OP_W-1:0] op1_r;
-  logic signed [ A_W-1:0] a1_re_r;
-  logic signed [ A_W-1:0] a1_im_r;
-  logic        [     2:0] shift1_r;
+  logic signed [    X_W-1:0] x_r      [FACTORS];
+  logic signed [    Y_W-1:0] y_r      [FACTORS];
+  logic        [   OP_W-1:0] op1_r;
+  logic signed [    A_W-1:0] a1_re_r;
+  logic signed [    A_W-1:0] a1_im_r;
+  logic        [SHIFT_W-1:0] shift1_r;
 
   always_ff @(posedge i_clk) begin
     x_r      <= i_x;
@@ -57,14 +62,14 @@ module jmd_sqrd_lane #(
   end
 
   // Products
-  logic signed [PROD_W-1:0] prod_r   [4];
-  logic        [  OP_W-1:0] op2_r;
-  logic signed [   A_W-1:0] a2_re_r;
-  logic signed [   A_W-1:0] a2_im_r;
-  logic        [       2:0] shift2_r;
+  logic signed [ PROD_W-1:0] prod_r   [FACTORS];
+  logic        [   OP_W-1:0] op2_r;
+  logic signed [    A_W-1:0] a2_re_r;
+  logic signed [    A_W-1:0] a2_im_r;
+  logic        [SHIFT_W-1:0] shift2_r;
 
   always_ff @(posedge i_clk) begin
-    for (int m = 0; m < 4; m++) begin
+    for (int m = 0; m < FACTORS; m++) begin
       prod_r[m] <= x_r[m] * y_r[m];
     end
     op2_r    <= op1_r;
@@ -77,7 +82,7 @@ module jmd_sqrd_lane #(
   // j from i_shift. We shift first and round with an increment, and the
   // saturation bounds are tested on the shifted value so they run beside the
   // increment.
-  for (genvar m = 0; m < 4; m++) begin : g_rnd
+  for (genvar m = 0; m < FACTORS; m++) begin : g_rnd
     logic signed [PROD_W-1:0] shifted;
     logic signed [   A_W+1:0] low;
     logic                     pos_sat;
@@ -86,11 +91,11 @@ module jmd_sqrd_lane #(
 
     always_comb begin
       case (shift2_r)
-        3'd0:    shifted = prod_r[m] >>> 19;
-        3'd1:    shifted = prod_r[m] >>> 15;
-        3'd2:    shifted = prod_r[m] >>> 11;
-        3'd3:    shifted = prod_r[m] >>> 7;
-        default: shifted = prod_r[m] >>> 3;
+        SHIFT_W'(0): shifted = prod_r[m] >>> ROUND_TOP;
+        SHIFT_W'(1): shifted = prod_r[m] >>> (ROUND_TOP - ROUND_STEP);
+        SHIFT_W'(2): shifted = prod_r[m] >>> (ROUND_TOP - 2 * ROUND_STEP);
+        SHIFT_W'(3): shifted = prod_r[m] >>> (ROUND_TOP - 3 * ROUND_STEP);
+        default:     shifted = prod_r[m] >>> (ROUND_TOP - 4 * ROUND_STEP);
       endcase
     end
 

@@ -1,7 +1,7 @@
 // Pipelined adder tree, one pairwise addition level per register stage.
 module jmd_sqrd_tree #(
-    parameter  int N      = 8,
-    parameter  int W      = 40,
+    parameter  int N      = jmd_pkg::NT_MAX,
+    parameter  int W      = jmd_pkg::QR_ACC_W,
     localparam int LEVELS = $clog2(N)
 ) (
     input  logic                i_clk,

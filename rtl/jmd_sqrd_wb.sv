@@ -5,7 +5,7 @@ module jmd_sqrd_wb #(
     localparam int NR_MAX     = jmd_pkg::NR_MAX,
     localparam int NUM_LEVELS = jmd_pkg::NUM_LEVELS,
     localparam int COL_W      = $clog2(NT_MAX),
-    localparam int INDEX_W    = $clog2(NUM_LEVELS + 3)
+    localparam int INDEX_W    = $clog2(jmd_pkg::QR_WRITES)
 ) (
     input  logic        [           INDEX_W-1:0] i_index,
     input  logic        [     jmd_pkg::NT_W-1:0] i_nt,
@@ -19,7 +19,7 @@ module jmd_sqrd_wb #(
     input  logic        [             COL_W-1:0] i_pos    [NT_MAX],
     input  logic        [jmd_pkg::SCALE_M_W-1:0] i_scale_m,
     input  logic        [jmd_pkg::SCALE_S_W-1:0] i_scale_s,
-    output logic        [    jmd_pkg::LVL_W+1:0] o_store,
+    output logic        [  jmd_pkg::STORE_W-1:0] o_store,
     output logic                                 o_half,
     output logic        [jmd_pkg::QH_HALF_W-1:0] o_data,
     output logic                                 o_last
@@ -28,8 +28,11 @@ module jmd_sqrd_wb #(
   import jmd_pkg::*;
 
   localparam int HALF_ROWS = NT_MAX / 2;
+  localparam int QH_WORD_W = 2 * Q_W;
   localparam int INDEX_ROWS = 2;
-  localparam int INDEX_SOFT = NUM_LEVELS + 2;
+  localparam int INDEX_SOFT = QR_WRITES - 1;
+  // Row store of stage 0 is the store after Q^H
+  localparam int STORE_ROWS = STORE_QH + 1;
 
   // User of each sorted stream
   logic [COL_W-1:0] user[NT_MAX];
@@ -58,7 +61,9 @@ module jmd_sqrd_wb #(
         logic [LVL_W:0] k;
         k = (LVL_W + 1)'(row) + (half ? (LVL_W + 1)'(HALF_ROWS) : '0);
         if (k < (LVL_W + 1)'(i_nt)) begin
-          qh_data[32*(row*NR_MAX+i)+:32] = {-i_qh_im[k[COL_W-1:0]][i], i_qh_re[k[COL_W-1:0]][i]};
+          qh_data[QH_WORD_W*(row*NR_MAX+i)+:QH_WORD_W] = {
+            -i_qh_im[k[COL_W-1:0]][i], i_qh_re[k[COL_W-1:0]][i]
+          };
         end
       end
     end
@@ -121,14 +126,14 @@ module jmd_sqrd_wb #(
     o_half = 1'b0;
     o_last = 1'b0;
     if (i_index < INDEX_W'(INDEX_ROWS)) begin
-      o_store = (LVL_W + 2)'(STORE_QH);
+      o_store = STORE_W'(STORE_QH);
       o_half  = half;
       o_data  = qh_data;
     end else if (i_index < INDEX_W'(INDEX_SOFT)) begin
-      o_store = (LVL_W + 2)'(i_index - INDEX_W'(1));
+      o_store = STORE_W'(i_index - INDEX_W'(INDEX_ROWS - STORE_ROWS));
       o_data  = QH_HALF_W'(row_data);
     end else begin
-      o_store = (LVL_W + 2)'(STORE_SOFT);
+      o_store = STORE_W'(STORE_SOFT);
       o_data  = QH_HALF_W'(soft_data);
       o_last  = 1'b1;
     end

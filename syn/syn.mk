@@ -13,8 +13,9 @@ export SYN_CORES
 SYN_UNITS := jmd_csr jmd_ctx jmd_jobq jmd_sqrd jmd_chst jmd_sched jmd_ingress jmd_rot \
 	jmd_level jmd_soft jmd_egress
 SYN_PARTS := jmd_rsqrt jmd_sqrd_scalar jmd_sqrd_ctrl jmd_sqrd_lane jmd_sqrd_tree jmd_sqrd_dp \
-	jmd_sqrd_wb jmd_lvl jmd_bmrg jmd_cmul jmd_page_pool jmd_egress_pack jmd_egress_out \
-	jmd_chst_bank
+	jmd_sqrd_wb jmd_sqrd_load jmd_sqrd_job jmd_sqrd_tag jmd_sqrd_matrix jmd_sqrd_operand \
+	jmd_sqrd_accum jmd_sqrd_result jmd_lvl jmd_bmrg jmd_cmul jmd_page_pool jmd_egress_pack \
+	jmd_egress_out jmd_chst_bank
 SYN_PARAMS_full_jmd_level := STAGE 15
 SYN_PARAMS_full_jmd_lvl := STAGE 15
 SYN_PARAMS_full_jmd_bmrg := STAGE 15
@@ -30,14 +31,15 @@ SYN_PARAMS_reduced_jmd_cmul := $(SYN_PARAMS_full_jmd_cmul)
 # Units and parts laid out from the reduced build. A unit of more than 40,000
 # cells in the reduced build is laid out as its submodules instead: jmd_egress
 # (about 47,000 cells), jmd_level (64,000), jmd_rot (73,000) and jmd_sqrd
-# (91,000). jmd_sqrd_dp (75,000) is in turn laid out as its lane and adder
-# tree. The logic these units and jmd_sqrd_dp hold around their submodules is
-# not laid out. jmd_chst (44,000) is laid out whole, because its stores are
-# nearly all of it. jmd_page_pool takes the sizes of its instance in
-# jmd_egress.
+# (91,000). jmd_sqrd_dp (75,000) is in turn laid out as its parts. jmd_sqrd
+# and jmd_sqrd_dp only connect their parts, but the logic that jmd_egress and
+# jmd_rot hold around their submodules is not laid out. jmd_chst (44,000) is
+# laid out whole, because its stores are nearly all of it. jmd_page_pool takes
+# the sizes of its instance in jmd_egress.
 SYN_PNR_UNITS ?= jmd_ctx jmd_csr jmd_sched jmd_soft jmd_jobq jmd_ingress jmd_chst \
 	jmd_page_pool jmd_egress_pack jmd_egress_out jmd_cmul jmd_lvl jmd_bmrg jmd_rsqrt \
-	jmd_sqrd_scalar jmd_sqrd_ctrl jmd_sqrd_lane jmd_sqrd_tree jmd_sqrd_wb
+	jmd_sqrd_scalar jmd_sqrd_ctrl jmd_sqrd_lane jmd_sqrd_tree jmd_sqrd_wb jmd_sqrd_load \
+	jmd_sqrd_job jmd_sqrd_tag jmd_sqrd_matrix jmd_sqrd_operand jmd_sqrd_accum jmd_sqrd_result
 
 .PHONY: synth synth-report syn-stage pnr pnr-report synth-reduced stitch-reduced gate-reset gate-reset-top \
 	gate-smoke

@@ -4,7 +4,7 @@
 // The mutant runner renames the mutated module to jmd_sqrd_lane_mutant. For
 // every normalized mantissa and shift a column norm can have, we take the root
 // from jmd_rsqrt and the largest entry of either sign that norm allows, and
-// steer them into both lanes as jmd_sqrd_dp does for a q product. The product
+// steer them into both lanes as jmd_sqrd_operand does for a q product. The product
 // grows with the entry, so the largest one bounds what the q saturation
 // compare can ever see.
 module equiv_sqrd_lane;
@@ -138,7 +138,7 @@ module equiv_sqrd_lane;
     x_valid <= 1'b0;
     while (!root_valid) @(posedge clk);
 
-    // Steering of jmd_sqrd_dp and jmd_sqrd_ctrl for a q product
+    // Steering of jmd_sqrd_operand and jmd_sqrd_ctrl for a q product
     op <= OP_Q;
     shift <= sh[5:3];
     for (int m = 0; m < 4; m++) begin

@@ -39,7 +39,9 @@ TESTS = {
     "jmd_level": "lvl-full-s15", "jmd_fifo": "common", "jmd_rr_arb": "common", "jmd_cmul": "common",
     "jmd_ram_sp": "common", "jmd_ram_1r1w": "common", "jmd_sqrd": "sqrd-full", "jmd_sqrd_ctrl": "sqrd-full",
     "jmd_sqrd_dp": "sqrd-full", "jmd_sqrd_lane": "sqrd-full", "jmd_sqrd_scalar": "sqrd-full", "jmd_sqrd_tree": "sqrd-full",
-    "jmd_sqrd_wb": "sqrd-full", "jmd_rsqrt": "sqrd-full",
+    "jmd_sqrd_wb": "sqrd-full", "jmd_rsqrt": "sqrd-full", "jmd_sqrd_job": "sqrd-full",
+    "jmd_sqrd_load": "sqrd-full", "jmd_sqrd_tag": "sqrd-full", "jmd_sqrd_matrix": "sqrd-full",
+    "jmd_sqrd_operand": "sqrd-full", "jmd_sqrd_accum": "sqrd-full", "jmd_sqrd_result": "sqrd-full",
 }
 
 # Fixed operator list, tried in this order on a drawn line

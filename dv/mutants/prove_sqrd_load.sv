@@ -1,5 +1,5 @@
 // Proof that jmd_sqrd loads channel entries into feed rows only, for jobs
-// whose Nr the register block accepts (4 to NR_MAX). The jmd_sqrd_dp load
+// whose Nr the register block accepts (4 to NR_MAX). The jmd_sqrd_matrix load
 // guard then never sees a load into a sigma row.
 module prove_sqrd_load
   import jmd_pkg::*;
@@ -13,7 +13,7 @@ module prove_sqrd_load
     input logic [EPOCH_W-1:0]  i_ctx_epoch   [NUM_CTX]
 );
 
-  localparam int LOAD_W = 4;
+  localparam int LOAD_W = HBUF_BEAT_ENTRIES;
   localparam int ROW_W = $clog2(NR_MAX + NT_MAX);
 
   logic init_r = 1'b1;
@@ -58,9 +58,9 @@ module prove_sqrd_load
   // The slot and the running job keep an accepted Nr, so a loaded row is a feed row
   always_comb begin
     if (!init_r) begin
-      if (u_sqrd.slot_valid_r) assert (u_sqrd.slot_job_r.mode.nr <= NR_W'(NR_MAX));
-      if (u_sqrd.rd_valid_r || u_sqrd.ret_valid_r != '0) begin
-        assert (u_sqrd.job_r.mode.nr <= NR_W'(NR_MAX));
+      if (u_sqrd.u_job.slot_valid_r) assert (u_sqrd.u_job.slot_job_r.nr <= NR_W'(NR_MAX));
+      if (u_sqrd.u_load.rd_valid_r || u_sqrd.u_load.ret_valid_r != '0) begin
+        assert (u_sqrd.u_job.job_r.nr <= NR_W'(NR_MAX));
       end
     end
   end
@@ -68,8 +68,10 @@ module prove_sqrd_load
   // Every slot does load the last feed row, so the proof is not vacuous
   for (genvar m = 0; m < LOAD_W; m++) begin : g_slot
     always_comb begin
-      if (!init_r && u_sqrd.ld_valid_r[m]) assert (u_sqrd.ld_row_r[m] < NR_MAX);
-      if (!init_r) cover (u_sqrd.ld_valid_r[m] && u_sqrd.ld_row_r[m] == ROW_W'(NR_MAX - 4 + m));
+      if (!init_r && u_sqrd.u_load.ld_valid_r[m]) assert (u_sqrd.u_load.ld_row_r[m] < NR_MAX);
+      if (!init_r) begin
+        cover (u_sqrd.u_load.ld_valid_r[m] && u_sqrd.u_load.ld_row_r[m] == ROW_W'(NR_MAX - LOAD_W + m));
+      end
     end
   end
 
