@@ -36,8 +36,16 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
 # jmd_sqrd_wb has about 2,450 ports on under 5,000 cells, so its die is
-# sized for the pins rather than the cells.
+# sized for the pins rather than the cells. The other QR parts with many
+# ports for their cells get a die of about the same pin density, from their
+# synthesized area: jmd_sqrd_operand (3,724 ports, 671 um2), jmd_sqrd_result
+# (2,552 ports, 1,387 um2), jmd_sqrd_matrix (2,181 ports, 1,486 um2) and
+# jmd_sqrd_job (1,177 ports, 371 um2).
 JMD_UTILIZATION_jmd_sqrd_wb = 10
+JMD_UTILIZATION_jmd_sqrd_operand = 4
+JMD_UTILIZATION_jmd_sqrd_result = 15
+JMD_UTILIZATION_jmd_sqrd_matrix = 25
+JMD_UTILIZATION_jmd_sqrd_job = 20
 export CORE_UTILIZATION ?= $(or $(JMD_UTILIZATION_$(JMD_DESIGN)),40)
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2

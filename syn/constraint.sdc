@@ -3,8 +3,9 @@
 set clk_period 2500
 set clock_port [get_ports -quiet i_clk]
 
-# A part without a clock port (jmd_sqrd_wb) is timed against a virtual clock,
-# as if the flip-flops of its parent stood at its ports.
+# A part without a clock port (jmd_sqrd_wb, jmd_sqrd_operand) is timed
+# against a virtual clock, as if the flip-flops of its parent stood at its
+# ports.
 if { [llength $clock_port] > 0 } {
   create_clock -name core_clock -period $clk_period $clock_port
 } else {
