@@ -15,8 +15,9 @@ export SYN_CORES
 SYN_UNITS := jmd_csr jmd_ctx jmd_jobq jmd_sqrd jmd_chst jmd_sched jmd_ingress jmd_rot \
 	jmd_level jmd_soft jmd_egress
 SYN_PARTS := jmd_rsqrt jmd_sqrd_scalar jmd_sqrd_ctrl jmd_sqrd_lane jmd_sqrd_tree jmd_sqrd_dp \
-	jmd_sqrd_wb jmd_lvl jmd_lvl_cancel jmd_lvl_enumerate jmd_lvl_metric jmd_bmrg jmd_cmul \
-	jmd_page_pool jmd_egress_pack jmd_egress_out jmd_chst_bank jmd_chst_control \
+	jmd_sqrd_wb jmd_sqrd_load jmd_sqrd_job jmd_sqrd_tag jmd_sqrd_matrix jmd_sqrd_operand \
+	jmd_sqrd_accum jmd_sqrd_result jmd_lvl jmd_lvl_cancel jmd_lvl_enumerate jmd_lvl_metric \
+	jmd_bmrg jmd_cmul jmd_page_pool jmd_egress_pack jmd_egress_out jmd_chst_bank jmd_chst_control \
 	jmd_chst_qh_store jmd_chst_row_store jmd_chst_soft_store jmd_rot_operand jmd_rot_sum
 SYN_PARAMS_full_jmd_level := STAGE 15
 SYN_PARAMS_full_jmd_lvl := STAGE 15
@@ -43,18 +44,19 @@ SYN_PARAMS_reduced_jmd_chst_row_lower := FIRST_STAGE 0 STAGES 4
 SYN_PARAMS_reduced_jmd_chst_row_upper := FIRST_STAGE 4 STAGES 4
 
 # Units and parts laid out from the reduced build. A unit of more than 40,000
-# cells in the reduced build is laid out as its submodules instead: jmd_chst
-# (about 44,000 cells), jmd_egress (47,000), jmd_level (64,000), jmd_rot
-# (73,000) and jmd_sqrd (91,000). jmd_sqrd_dp (75,000) is in turn laid out as
-# its lane and adder tree. jmd_chst, jmd_rot and jmd_level hold no logic of
-# their own. The logic that jmd_egress, jmd_sqrd and jmd_sqrd_dp hold around
-# their submodules is not laid out.
-# jmd_page_pool takes the sizes of its instance in jmd_egress.
-SYN_PNR_UNITS ?= jmd_ctx jmd_csr jmd_sched jmd_soft jmd_jobq jmd_ingress jmd_chst_control \
-	jmd_chst_qh_store jmd_chst_row_lower jmd_chst_row_upper jmd_chst_soft_store \
-	jmd_page_pool jmd_egress_pack jmd_egress_out jmd_rot_operand jmd_cmul jmd_rot_sum \
-	jmd_lvl_cancel jmd_lvl_enumerate jmd_lvl_metric jmd_bmrg jmd_rsqrt jmd_sqrd_scalar jmd_sqrd_ctrl jmd_sqrd_lane jmd_sqrd_tree \
-	jmd_sqrd_wb
+# cells in the reduced build is laid out as its parts instead: jmd_chst
+# (about 45,000 cells), jmd_egress (47,000), jmd_level (64,000), jmd_rot
+# (72,000) and jmd_sqrd (90,000), with jmd_sqrd_dp in turn laid out as its
+# parts. These units only connect their parts, so every cell of the reduced
+# build is in a part. jmd_page_pool takes the sizes of its instance in
+# jmd_egress.
+SYN_PNR_UNITS ?= jmd_ctx jmd_csr jmd_sched jmd_soft jmd_jobq jmd_ingress \
+	jmd_chst_control jmd_chst_qh_store jmd_chst_row_lower jmd_chst_row_upper jmd_chst_soft_store \
+	jmd_page_pool jmd_egress_pack jmd_egress_out \
+	jmd_rot_operand jmd_cmul jmd_rot_sum \
+	jmd_lvl_cancel jmd_lvl_enumerate jmd_lvl_metric jmd_bmrg \
+	jmd_rsqrt jmd_sqrd_scalar jmd_sqrd_ctrl jmd_sqrd_lane jmd_sqrd_tree jmd_sqrd_wb jmd_sqrd_load \
+	jmd_sqrd_job jmd_sqrd_tag jmd_sqrd_matrix jmd_sqrd_operand jmd_sqrd_accum jmd_sqrd_result
 
 .PHONY: synth synth-report syn-stage pnr pnr-report synth-reduced stitch-reduced gate-reset gate-reset-top \
 	gate-smoke
