@@ -338,7 +338,7 @@ offset  name         type fields
 0x10    CFG_ACTIVE   RO   the configuration in force, CFG layout
 0x14    CFG_ACT_CLMP RO   clamp in force
 0x18    WEIGHT       RW   [4:0] weight 1 to 16 (default 1)
-0x1C    RATE         RW   [7:0] committed share, [23:16] ceiling share, in 1/256 of slots
+0x1C    RATE         RW   [7:0] committed share, [23:16] ceiling share, in 1/256 of slots (see `Shares`_)
 0x20    SMP_CEIL     RW   while disabled: [7:0] shared sample pages (default: half the shared pool)
 0x24    EGR_RSV      RW   while disabled: [7:0] reserve pages (default 3), [23:16] shared ceiling pages (default half the shared pool)
 0x28    RING_BASE_LO RW   while disabled: [31:4] of the ring base
@@ -350,7 +350,7 @@ offset  name         type fields
 0x40    CTX_CMD      WO   [0] ENABLE, [1] DRAIN, [2] RESET
 0x44    CTX_STATE    RO   [2:0] state, [11:8] epoch
 0x48    FAULT        RO   [0] AXI_ERR, [1] DESC_ERR, [2] RING_ERR, [3] LEN_ERR
-0x4C    EVENT        W1C  [0] FAULT, [1] RESET_DONE, [2] DRAIN_DONE, [3] CFG_ERR, [4] CFG_BUSY, [5] RSV_ERR
+0x4C    EVENT        W1C  [0] FAULT, [1] RESET_DONE, [2] DRAIN_DONE, [3] CFG_ERR, [4] CFG_BUSY, [5] RSV_ERR, [6] RATE_ERR
 0x50    EVENT_EN     RW   enables of the EVENT bits
 0x54    STAT_VEC     RO   vectors detected
 0x58    STAT_BLK     RO   blocks whose last LLR beat has left
@@ -439,10 +439,20 @@ shared by weighted deficit round robin in proportion to ``WEIGHT``. A context
 above its ceiling share is not served. The QR engine is shared by the same
 rules in its own account, charged with the QR cycles each job takes.
 
-A committed slot is also charged to the context's deficit, so a context that
-has lived on its committed share has its deficit at the floor. When its
-``RATE`` is set back to 0 it waits until its deficit has climbed back, which
-takes up to 17 rounds of the weighted shares at weight 1.
+Every slot a context receives is charged to its deficit, committed or not,
+so a context that has lived on its committed share can be far in debt. When a
+``RATE`` write changes either field, we raise the context's deficit in both
+accounts to one unit above minus one quantum if it is lower (``1 - 16 WEIGHT``
+slots and ``1 - 1024 WEIGHT`` QR cycles). That is the deepest debt
+with which a backlogged context without a commitment still takes part in the
+next refill. A context whose ``RATE`` is set to 0 and that has an eligible
+group throughout therefore starts a group within ``64 (S + 2 NUM_CTX + 2)``
+cycles of the cycle in which the write takes effect, where ``S`` is the sum
+of the ``WEIGHT`` values of the other contexts with eligible groups. This is
+one round of the weighted shares and up to two groups of every context. With
+16 contexts of weight 16 it is 17,536 cycles. The bound assumes that the
+context's own ceiling is 0 and that no other context holds a commitment.
+Committed slots of other contexts come on top of it.
 
 ``RATE[7:0]`` holds the committed share ``R`` and ``RATE[23:16]`` the ceiling
 share ``C``, both in 1/256 of the vector slots and of the QR engine cycles. A
@@ -466,8 +476,32 @@ Groups are never split, so a committed context can wait for another
 context's group of up to 16 vectors. To make up for this within every
 window, the committed account fills at ``(R + 1.5)/256``, and a context that
 always has work gets up to that much from its commitment (25.6% for
-``R = 64``). The slot guarantee holds while the committed shares of all
-contexts add up to at most 192 (75%) and ``C`` is 0 or at least ``R + 2``.
+``R = 64``). The committed accounts of all contexts together must therefore
+fit in the pipeline, so the guarantee holds while
+
+* the sum of ``2 R + 3`` over the contexts with ``R > 0`` is at most 512,
+  that is, the committed shares plus 1.5 for each committed context add up
+  to at most 256, and
+* every context with ``R > 0`` has ``C = 0`` or ``C >= R + 2``.
+
+For example, 16 committed contexts can hold 232 between them (90.6%), and a
+single committed context up to 254. The sum counts every context, whatever
+its state, because a context keeps its ``RATE`` while it is disabled.
+
+The block refuses a ``RATE`` write that would leave this region. The write
+is refused when its new fields break either rule for its own context, with
+the other contexts' ``RATE`` as they are. A refused write leaves both fields
+of ``RATE`` unchanged and sets ``EVENT.RATE_ERR``. This applies in every
+context state, including DISABLED. Two examples follow. With contexts 0 to
+14 committed to 15 each (a sum of ``2 x 225 + 3 x 15 = 495``), a write of
+``R = 7`` to context 15 is taken (495 + 17 = 512) and ``R = 8`` is refused
+(514). A write of ``R = 64`` with ``C = 65`` is refused, and ``C = 66`` or
+``C = 0`` is taken. A write that lowers ``R`` or clears it is always taken
+when its ceiling is 0 or at least ``R + 2``. A ceiling on a context without
+a commitment (``R = 0``) can take any value. To move shares between
+contexts, software lowers the one that gives first and raises the other
+afterwards.
+
 A context gets its committed share or its weighted share of what the
 committed contexts leave, whichever is larger.
 
@@ -504,9 +538,9 @@ Interrupt
 exactly the cycles in which ``IRQ_STATUS`` is nonzero. An event bit is set
 from the cycle after its cause: ``RESET_DONE`` and ``DRAIN_DONE`` one cycle
 after ``CTX_STATE`` first shows DISABLED, ``FAULT`` one cycle after it first
-shows FAULTED, and ``CFG_ERR``, ``CFG_BUSY`` and ``RSV_ERR`` from the cycle in
-which the write that raised them takes effect. ``IRQ_STATUS`` follows
-``EVENT`` and ``EVENT_EN`` in the same cycle.
+shows FAULTED, and ``CFG_ERR``, ``CFG_BUSY``, ``RSV_ERR`` and ``RATE_ERR`` from
+the cycle in which the write that raised them takes effect. ``IRQ_STATUS``
+follows ``EVENT`` and ``EVENT_EN`` in the same cycle.
 
 Concurrent requests
 ~~~~~~~~~~~~~~~~~~~

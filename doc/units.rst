@@ -620,8 +620,8 @@ can take now: the words left in its open page plus 16 for each page it can
 still obtain (unused reserve pages, and free shared pages up to its ceiling).
 A reservation allocates every page the group will touch, so the words of an
 issued group are always there. The value reflects a reservation within two
-cycles. ``jmd_sched`` reserves at most once every four cycles and never more
-words than ``o_words_avail`` shows. New pages come from the context's unused
+cycles. ``jmd_sched`` reserves at most once every four cycles, from
+registers, and never more words than ``o_words_avail`` shows. New pages come from the context's unused
 reserve first and then from the shared pages, and a page that goes back is
 counted as a shared page first.
 
@@ -765,7 +765,11 @@ leave on the ports as 0, in the cycle that carries ``i_evt_reset_done`` or
 cleared at the end of that cycle, unless a ``RING_PROD`` write or a commit
 performed in it sets them again. An ``EGR_RSV`` write is taken only when the reserves
 still fit the pool and the new reserve covers ``o_cfg_active`` and, while
-``o_cfg_pending_valid`` is set, ``o_cfg_pending``.
+``o_cfg_pending_valid`` is set, ``o_cfg_pending``. A ``RATE`` write is taken
+only when it keeps the committed shares within the bound of the interface
+specification. ``jmd_csr`` keeps the sum of ``2 rate + 3`` over the committed
+contexts in a register, so a write is checked against that sum less the
+context's own old term.
 
 Latency budget
 --------------
@@ -809,6 +813,11 @@ refill. The extra 1.5/256 on the committed refill makes up for the wait
 behind a group in progress (see below). A weight of 0 counts as 1 and a
 weight above 16 as 16. Reset and ``i_ctx_flush`` set both buckets to their
 cap and the deficit to 0, and the flush also restarts the block count at 0.
+When ``i_rate`` or ``i_ceil`` of a context changes, its deficit is raised to
+one unit above minus one quantum (``1 - 16 x weight`` slots, ``1 - 1024 x
+weight`` QR cycles) in the next cycle if it is lower, so a context whose
+commitment is removed borrows or takes the next refill at once instead of
+climbing back from the floor.
 
 A pick chooses among the contexts that request, in this order.
 
@@ -876,11 +885,29 @@ its egress words for every group length, and at phase 0 the real length only
 selects one. A second pick without that context stands by, so a speculative
 pick that finds no group, no space or a bad length costs no frame.
 
-Two consequences for the neighbours follow. ``o_grp_take``, ``o_rd_valid``,
-``o_rd_tag`` and ``o_egr_rsv`` at a group start depend in the same cycle on
+Two consequences for the neighbours follow. ``o_grp_take``, ``o_rd_valid``
+and ``o_rd_tag`` at a group start depend in the same cycle on
 ``i_grp_valid``, ``i_grp_desc``, ``i_ctx_state`` and ``i_ctx_epoch`` of the
 chosen context, so those must come from registers. A context's head is
 ignored for the three cycles after its take, whatever ``i_grp_valid`` shows.
+
+Egress reservation
+~~~~~~~~~~~~~~~~~~
+
+The reservation leaves from registers. ``o_egr_rsv``, ``o_egr_rsv_ctx`` and
+``o_egr_rsv_words`` are high for one cycle at phase 1, the cycle after the
+group's start, and ``i_egr_words_avail`` goes only into registers, so no path
+runs from an input of ``jmd_sched`` to these outputs or from
+``i_egr_words_avail`` to any output. ``jmd_egress`` shows a reservation in
+``o_words_avail`` two cycles after it sees it, which is after the phase 2
+sample of the next frame. We therefore correct that sample for the
+reservation in flight. The reserving context's value is lowered by the
+reserved words, which is exact, and every other context's value by 16 words
+for each page the reservation can take (``ceil(words / 16)``), which is an
+upper bound on the shared pages it removes. The correction only matters when
+a context is short of egress space. A group still starts at most once per
+frame and back-to-back one-vector groups issue in consecutive frames, so the
+issue rate does not change.
 
 A group runs to its end unless its context leaves RUNNING and DRAINING, in
 which case its remaining vectors are dropped at the next frame and the flush

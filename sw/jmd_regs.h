@@ -115,6 +115,10 @@
 #define JMD_RATE_COMMIT_MASK 0x000000FFu
 #define JMD_RATE_CEIL_SHIFT 16
 #define JMD_RATE_CEIL_MASK 0x00FF0000u
+/* Committed shares: sum of (2 COMMIT + 3) over contexts with COMMIT > 0 */
+#define JMD_RATE_COMMIT_SUM_MAX 512u
+/* Least ceiling above a nonzero COMMIT, unless the ceiling is 0 */
+#define JMD_RATE_CEIL_MARGIN 2u
 
 /* SMP_CEIL */
 #define JMD_SMP_CEIL_PAGES_SHIFT 0
@@ -178,6 +182,7 @@
 #define JMD_EVENT_CFG_ERR 0x00000008u
 #define JMD_EVENT_CFG_BUSY 0x00000010u
 #define JMD_EVENT_RSV_ERR 0x00000020u
+#define JMD_EVENT_RATE_ERR 0x00000040u
 
 /* STAT_CLR */
 #define JMD_STAT_CLR_CLEAR 0x00000001u
