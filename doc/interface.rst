@@ -441,18 +441,17 @@ rules in its own account, charged with the QR cycles each job takes.
 
 Every slot a context receives is charged to its deficit, committed or not,
 so a context that has lived on its committed share can be far in debt. When a
-``RATE`` write changes either field, we raise the context's deficit in both
-accounts to one unit above minus one quantum if it is lower (``1 - 16 WEIGHT``
-slots and ``1 - 1024 WEIGHT`` QR cycles). That is the deepest debt
-with which a backlogged context without a commitment still takes part in the
-next refill. A context whose ``RATE`` is set to 0 and that has an eligible
-group throughout therefore starts a group within ``64 (S + 2 NUM_CTX + 2)``
-cycles of the cycle in which the write takes effect, where ``S`` is the sum
-of the ``WEIGHT`` values of the other contexts with eligible groups. This is
-one round of the weighted shares and up to two groups of every context. With
-16 contexts of weight 16 it is 17,536 cycles. The bound assumes that the
-context's own ceiling is 0 and that no other context holds a commitment.
-Committed slots of other contexts come on top of it.
+``RATE`` write changes either field, we give the context one unit of credit
+in both accounts if its deficit is lower (a deficit of 1 slot and of 1 QR
+cycle). This is within the range that a backlogged context without a
+commitment can have. A context whose ``RATE`` is set to 0 is then served in
+its next turn of the weighted round robin. If it has an eligible group
+throughout, it starts a group within ``64 (NUM_CTX + 2)`` cycles of the
+cycle in which the write takes effect (1,152 cycles in the full build, 384 in
+the reduced build). This covers the group in progress and one group of every
+other context. The bound assumes that the context's own ceiling does not
+hold it back, and slots that other contexts take from their commitments in
+that time come on top of it.
 
 ``RATE[7:0]`` holds the committed share ``R`` and ``RATE[23:16]`` the ceiling
 share ``C``, both in 1/256 of the vector slots and of the QR engine cycles. A
@@ -476,31 +475,33 @@ Groups are never split, so a committed context can wait for another
 context's group of up to 16 vectors. To make up for this within every
 window, the committed account fills at ``(R + 1.5)/256``, and a context that
 always has work gets up to that much from its commitment (25.6% for
-``R = 64``). The committed accounts of all contexts together must therefore
-fit in the pipeline, so the guarantee holds while
+``R = 64``). Among the contexts that hold committed tokens, the one owed the
+most is served first, so a large commitment does not queue behind a round of
+small ones. The committed accounts of all contexts together must fit in the
+pipeline, so the guarantee holds while
 
 * the sum of ``2 R + 3`` over the contexts with ``R > 0`` is at most 512,
   that is, the committed shares plus 1.5 for each committed context add up
   to at most 256, and
 * every context with ``R > 0`` has ``C = 0`` or ``C >= R + 2``.
 
-For example, 16 committed contexts can hold 232 between them (90.6%), and a
-single committed context up to 254. The sum counts every context, whatever
-its state, because a context keeps its ``RATE`` while it is disabled.
+For example, 16 committed contexts can hold 232 between them (90.6%), 4 can
+hold 250, and a single committed context up to 254. The sum counts every
+context, whatever its state, because a context keeps its ``RATE`` while it is
+disabled.
 
 The block refuses a ``RATE`` write that would leave this region. The write
 is refused when its new fields break either rule for its own context, with
 the other contexts' ``RATE`` as they are. A refused write leaves both fields
 of ``RATE`` unchanged and sets ``EVENT.RATE_ERR``. This applies in every
-context state, including DISABLED. Two examples follow. With contexts 0 to
-14 committed to 15 each (a sum of ``2 x 225 + 3 x 15 = 495``), a write of
-``R = 7`` to context 15 is taken (495 + 17 = 512) and ``R = 8`` is refused
-(514). A write of ``R = 64`` with ``C = 65`` is refused, and ``C = 66`` or
-``C = 0`` is taken. A write that lowers ``R`` or clears it is always taken
-when its ceiling is 0 or at least ``R + 2``. A ceiling on a context without
-a commitment (``R = 0``) can take any value. To move shares between
-contexts, software lowers the one that gives first and raises the other
-afterwards.
+context state, including DISABLED. For example, with contexts 0 to 14
+committed to 15 each (a sum of ``15 x 33 = 495``), a write of ``R = 7`` to
+context 15 is taken (495 + 17 = 512) and ``R = 8`` is refused (514). A write
+of ``R = 64`` with ``C = 65`` is refused, and ``C = 66`` or ``C = 0`` is
+taken. A write that lowers ``R`` or clears it is always taken when its
+ceiling is 0 or at least ``R + 2``. A ceiling on a context without a
+commitment (``R = 0``) can take any value. To move shares between contexts,
+software lowers the one that gives first and raises the other afterwards.
 
 A context gets its committed share or its weighted share of what the
 committed contexts leave, whichever is larger.

@@ -814,17 +814,18 @@ behind a group in progress (see below). A weight of 0 counts as 1 and a
 weight above 16 as 16. Reset and ``i_ctx_flush`` set both buckets to their
 cap and the deficit to 0, and the flush also restarts the block count at 0.
 When ``i_rate`` or ``i_ceil`` of a context changes, its deficit is raised to
-one unit above minus one quantum (``1 - 16 x weight`` slots, ``1 - 1024 x
-weight`` QR cycles) in the next cycle if it is lower, so a context whose
-commitment is removed borrows or takes the next refill at once instead of
-climbing back from the floor.
+one unit (1 slot, 1 QR cycle) in the next cycle if it is lower, so a context
+whose commitment is removed takes its next credit turn instead of climbing
+back from the floor over many refills.
 
 A pick chooses among the contexts that request, in this order.
 
 1. A context whose ceiling bucket holds less than one whole token is left
    out. A ceiling of 0 means no ceiling.
 2. A context with a nonzero ``i_rate`` and at least one whole token in its
-   committed bucket is served first, round robin among such contexts.
+   committed bucket is served first. Among such contexts the one with the
+   most whole tokens wins, and on a tie the first one after the context
+   served last from this tier.
 3. Otherwise a context with a positive deficit is served, round robin.
 4. If no requester has credit but a backlogged context that cannot go right
    now (its bank is not ready, or its egress space is short) still has some,
@@ -853,8 +854,12 @@ starts after a short wait and ends in a long one would come out up to one
 group short. The extra 1.5/256 adds 24 slots per window, more than the group
 that can be lost, so the context gets at least 1,024 of the 4,096 slots in
 every window and about 25.6% over a long run. Several committed contexts wait
-for one another too. ``test-sched`` runs one and three contexts committed to
-25% against flooding neighbours and checks every window.
+for one another too. In round robin, a large commitment would wait a whole
+round of small ones while its bucket overflows at the cap, so the committed
+tier serves the context owed the most tokens instead. The comparison is a
+tree over the whole tokens, log2(NUM_CTX) levels deep. ``test-sched`` runs
+one and three contexts committed to 25% against flooding neighbours, and all
+16 committed with the rate sum at its bound, and checks every window.
 
 The QR account follows the same rules, but its unit of service is a whole
 job of up to 1023 cycles, charged when ``i_qr_done`` reports its length, and
