@@ -6,7 +6,8 @@
 // rejects with an event. A pending configuration comes into force when jmd_jobq
 // reads that descriptor (i_cfg_apply). An EGR_RSV write is checked against the
 // pool and against the reserve that the configurations in force and pending
-// need, and is rejected with an event as well.
+// need, and a RATE write against the committed-rate bound. Both are rejected
+// with an event as well.
 module jmd_csr
   import jmd_pkg::*;
 #(
@@ -19,8 +20,6 @@ module jmd_csr
     localparam int STRB_W      = AXIL_DW / 8,
     localparam int RESP_W      = 2,
     localparam int RING_SIZE_W = 4,
-    localparam int WEIGHT_W    = 5,
-    localparam int SHARE_W     = 8,
     localparam int PAGES_W     = 8
 ) (
     input  logic                         i_clk,
@@ -59,8 +58,8 @@ module jmd_csr
     input  logic       [    NUM_CTX-1:0] i_cfg_apply,
     // shares and space
     output logic       [   WEIGHT_W-1:0] o_weight           [NUM_CTX],
-    output logic       [    SHARE_W-1:0] o_rate             [NUM_CTX],
-    output logic       [    SHARE_W-1:0] o_ceil             [NUM_CTX],
+    output logic       [     RATE_W-1:0] o_rate             [NUM_CTX],
+    output logic       [     RATE_W-1:0] o_ceil             [NUM_CTX],
     output logic       [    PAGES_W-1:0] o_smp_ceil         [NUM_CTX],
     output logic       [    PAGES_W-1:0] o_egr_rsv          [NUM_CTX],
     output logic       [    PAGES_W-1:0] o_egr_ceil         [NUM_CTX],
@@ -120,13 +119,14 @@ module jmd_csr
 
   // Values
   localparam logic [AXIL_DW-1:0] ID_VALUE = 32'h4A4D_4401;
-  localparam int EVENTS = 6;
+  localparam int EVENTS = 7;
   localparam int EVT_FAULT = 0;
   localparam int EVT_RESET_DONE = 1;
   localparam int EVT_DRAIN_DONE = 2;
   localparam int EVT_CFG_ERR = 3;
   localparam int EVT_CFG_BUSY = 4;
   localparam int EVT_RSV_ERR = 5;
+  localparam int EVT_RATE_ERR = 6;
   localparam int CMD_ENABLE = 0;
   localparam int CMD_DRAIN = 1;
   localparam int CMD_RESET = 2;
@@ -134,8 +134,6 @@ module jmd_csr
   localparam int RING_SIZE_MAX = 12;
   localparam int AXI_LIMIT_MIN = 1;
   localparam int AXI_LIMIT_MAX = AXI_TRACKERS;
-  localparam int WEIGHT_MIN = 1;
-  localparam int WEIGHT_MAX = 16;
   localparam int NR_MIN = 4;
   localparam int NT_MIN = 2;
   localparam int PAGE_WORDS_LOG2 = 4;
@@ -168,8 +166,6 @@ module jmd_csr
   localparam int CFG_COMMIT_COMMIT = 0;
   localparam int CFG_STATUS_PENDING = 0;
   localparam int CFG_STATUS_PENDING_IDX_LSB = 16;
-  localparam int RATE_COMMIT_LSB = 0;
-  localparam int RATE_CEIL_LSB = 16;
   localparam int SMP_CEIL_PAGES_LSB = 0;
   localparam int EGR_RSV_RESERVE_LSB = 0;
   localparam int EGR_RSV_CEIL_LSB = 16;
@@ -239,6 +235,11 @@ module jmd_csr
     return PAGES_W'(pages) + PAGES_W'(1);
   endfunction
 
+  // Term of one context in the committed-rate sum, in 1/512 of the slots
+  function automatic logic [RATE_SUM_W-1:0] rate_term(logic [RATE_W-1:0] rate);
+    return (rate == '0) ? '0 : (RATE_SUM_W'(rate) << 1) + RATE_SUM_W'(RATE_MARGIN_HALVES);
+  endfunction
+
   // Handshake
   logic                    wr_valid;
   logic  [    AXIL_AW-1:0] wr_addr;
@@ -265,6 +266,12 @@ module jmd_csr
   logic  [    PAGES_W-1:0] wr_reserve;
   logic                    rsv_fits;
   logic  [    NUM_CTX-1:0] rsv_take;
+  logic  [ RATE_SUM_W-1:0] rate_sum_r;
+  logic  [ RATE_SUM_W-1:0] rate_sum_new;
+  logic  [     RATE_W-1:0] wr_rate;
+  logic  [     RATE_W-1:0] wr_ceil;
+  logic                    rate_fits;
+  logic  [    NUM_CTX-1:0] rate_take;
   logic  [    NUM_CTX-1:0] irq_status;
   logic                    irq_r;
 
@@ -275,8 +282,8 @@ module jmd_csr
   logic  [    NUM_CTX-1:0] pending_valid_r;
   logic  [ RING_IDX_W-1:0] pending_idx_r   [NUM_CTX];
   logic  [   WEIGHT_W-1:0] weight_r        [NUM_CTX];
-  logic  [    SHARE_W-1:0] rate_r          [NUM_CTX];
-  logic  [    SHARE_W-1:0] ceil_r          [NUM_CTX];
+  logic  [     RATE_W-1:0] rate_r          [NUM_CTX];
+  logic  [     RATE_W-1:0] ceil_r          [NUM_CTX];
   logic  [    PAGES_W-1:0] smp_ceil_r      [NUM_CTX];
   logic  [    PAGES_W-1:0] egr_rsv_r       [NUM_CTX];
   logic  [    PAGES_W-1:0] egr_ceil_r      [NUM_CTX];
@@ -361,6 +368,16 @@ module jmd_csr
   assign rsv_sum_new = rsv_sum_r - RSV_SUM_W'(egr_rsv_r[wr_ctx]) + RSV_SUM_W'(wr_reserve);
   assign rsv_fits = rsv_sum_new <= RSV_SUM_W'(EGR_PAGES);
 
+  // Committed-rate bound
+  // Like the reserves, the committed terms of all contexts are summed in a
+  // register, and a RATE write swaps its own context's term.
+  assign wr_rate = wr_data[RATE_COMMIT_LSB+:RATE_W];
+  assign wr_ceil = wr_data[RATE_CEIL_LSB+:RATE_W];
+  assign rate_sum_new = rate_sum_r - rate_term(rate_r[wr_ctx]) + rate_term(wr_rate);
+  assign rate_fits = rate_sum_new <= RATE_SUM_W'(RATE_SUM_MAX) &&
+      (wr_rate == '0 || wr_ceil == '0 ||
+      (RATE_W + 1)'(wr_ceil) >= (RATE_W + 1)'(wr_rate) + (RATE_W + 1)'(RATE_CEIL_MARGIN));
+
   // Contexts
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
     logic                  sel;
@@ -378,6 +395,7 @@ module jmd_csr
     logic [   PAGES_W-1:0] rsv_min;
     logic                  rsv_write;
     logic                  rsv_err;
+    logic                  rate_err;
     logic [    EVENTS-1:0] event_set;
     logic [    EVENTS-1:0] event_w1c;
 
@@ -458,6 +476,9 @@ module jmd_csr
     assign rsv_take[c] = rsv_write && rsv_fits && wr_reserve >= rsv_min;
     assign rsv_err = rsv_write && !rsv_take[c];
 
+    assign rate_take[c] = wr_reg[R_RATE] && rate_fits;
+    assign rate_err = wr_reg[R_RATE] && !rate_fits;
+
     // Shadow configuration
     // Fields are stored as written, in range or not, and checked at commit.
     always_ff @(posedge i_clk) begin
@@ -498,9 +519,9 @@ module jmd_csr
             wr_data[WEIGHT_W-1:0] <= WEIGHT_W'(WEIGHT_MAX)) begin
           weight_r[c] <= wr_data[WEIGHT_W-1:0];
         end
-        if (wr_reg[R_RATE]) begin
-          rate_r[c] <= wr_data[RATE_COMMIT_LSB+:SHARE_W];
-          ceil_r[c] <= wr_data[RATE_CEIL_LSB+:SHARE_W];
+        if (rate_take[c]) begin
+          rate_r[c] <= wr_rate;
+          ceil_r[c] <= wr_ceil;
         end
         if (wr_reg[R_SMP_CEIL] && disabled) begin
           smp_ceil_r[c] <= wr_data[SMP_CEIL_PAGES_LSB+:PAGES_W];
@@ -549,6 +570,7 @@ module jmd_csr
     assign event_set[EVT_CFG_ERR] = commit_err;
     assign event_set[EVT_CFG_BUSY] = commit_busy;
     assign event_set[EVT_RSV_ERR] = rsv_err;
+    assign event_set[EVT_RATE_ERR] = rate_err;
     assign event_w1c = wr_reg[R_EVENT] ? wr_data[EVENTS-1:0] : '0;
     assign event_nxt[c] = (event_r[c] & ~event_w1c) | event_set;
     assign event_en_nxt[c] = wr_reg[R_EVENT_EN] ? wr_data[EVENTS-1:0] : event_en_r[c];
@@ -587,6 +609,14 @@ module jmd_csr
       rsv_sum_r <= RSV_SUM_W'(NUM_CTX * EGR_RSV_DEFAULT);
     end else if (rsv_take != '0) begin
       rsv_sum_r <= rsv_sum_new;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rate_sum_r <= '0;
+    end else if (rate_take != '0) begin
+      rate_sum_r <= rate_sum_new;
     end
   end
 
@@ -655,8 +685,8 @@ module jmd_csr
         R_CFG_ACT_CLMP: rd_data[CLAMP_W-1:0] = active_r[rd_ctx].clamp;
         R_WEIGHT: rd_data[WEIGHT_W-1:0] = weight_r[rd_ctx];
         R_RATE: begin
-          rd_data[RATE_COMMIT_LSB+:SHARE_W] = rate_r[rd_ctx];
-          rd_data[RATE_CEIL_LSB+:SHARE_W]   = ceil_r[rd_ctx];
+          rd_data[RATE_COMMIT_LSB+:RATE_W] = rate_r[rd_ctx];
+          rd_data[RATE_CEIL_LSB+:RATE_W]   = ceil_r[rd_ctx];
         end
         R_SMP_CEIL: rd_data[SMP_CEIL_PAGES_LSB+:PAGES_W] = smp_ceil_r[rd_ctx];
         R_EGR_RSV: begin
@@ -701,6 +731,22 @@ module jmd_csr
       rsv_sum_check == int'(rsv_sum_r) && rsv_sum_check <= EGR_PAGES);
   a_one_reserve_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(rsv_take));
+
+  // The committed-rate sum register matches the rates and stays in bound
+  int rate_sum_check;
+
+  always_comb begin
+    rate_sum_check = 0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      rate_sum_check += int'(rate_term(rate_r[c]));
+    end
+  end
+
+  a_rate_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rate_sum_check == int'(rate_sum_r) && rate_sum_check <= RATE_SUM_MAX);
+  a_one_rate_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(rate_take));
   a_irq_follows_status :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == (irq_status != '0));
 
@@ -719,6 +765,9 @@ module jmd_csr
     assert property (@(posedge i_clk) disable iff (!i_rst_n) mode_in_range(
         active_r[c].nr, active_r[c].nt, active_r[c].mod, active_r[c].k
     ));
+    a_ceiling_above_rate :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        rate_r[c] == '0 || ceil_r[c] == '0 || int'(ceil_r[c]) >= int'(rate_r[c]) + RATE_CEIL_MARGIN);
     a_pending_valid :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_valid[c] |-> mode_in_range(
         pending_r[c].nr, pending_r[c].nt, pending_r[c].mod, pending_r[c].k

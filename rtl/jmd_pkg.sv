@@ -104,6 +104,25 @@ package jmd_pkg;
   localparam int EGR_AVAIL_W = 6;
   localparam int EGR_GRP_W = 5;
 
+  // Shares, in jmd_csr and jmd_sched
+  // A committed context fills its bucket 1.5/256 of a slot faster than its
+  // RATE. Committed rates are summed in half units (1/512 of the slots), each
+  // committed context counting 2 RATE + 3, and the sum may not pass the whole
+  // pipeline.
+  localparam int WEIGHT_W = 5;
+  localparam int WEIGHT_MIN = 1;
+  localparam int WEIGHT_MAX = 16;
+  localparam int RATE_W = 8;
+  localparam int RATE_FULL = 1 << RATE_W;
+  localparam int RATE_COMMIT_LSB = 0;
+  localparam int RATE_CEIL_LSB = 16;
+  localparam int RATE_MARGIN_HALVES = 3;
+  localparam int RATE_SUM_MAX = 2 * RATE_FULL;
+  localparam int RATE_SUM_W = $clog2(NUM_CTX * (2 * RATE_FULL + RATE_MARGIN_HALVES) + 1);
+  localparam int RATE_CEIL_MARGIN = 2;
+  localparam int SHARE_TIER_W = 2;  // tier of a pick in a share account
+  localparam int CHST_BANKS = 2;  // channel-state banks per context
+
   // Enumerations
   typedef enum logic [1:0] {
     MOD_QPSK  = 2'd0,

@@ -22,7 +22,7 @@ module jmd_sched
     output logic                         o_rd_valid,
     output vec_tag_t                     o_rd_tag,
     // channel state
-    input  bank_info_t                   i_bank_info      [NUM_CTX][2],
+    input  bank_info_t                   i_bank_info      [NUM_CTX][CHST_BANKS],
     output logic                         o_bank_load,
     output logic       [      CTX_W-1:0] o_bank_load_ctx,
     output logic                         o_bank_load_bank,
@@ -51,26 +51,32 @@ module jmd_sched
     input  ctx_state_e                   i_ctx_state      [NUM_CTX],
     input  logic       [    EPOCH_W-1:0] i_ctx_epoch      [NUM_CTX],
     input  logic       [    NUM_CTX-1:0] i_ctx_flush,
-    input  logic       [            4:0] i_weight         [NUM_CTX],
-    input  logic       [            7:0] i_rate           [NUM_CTX],
-    input  logic       [            7:0] i_ceil           [NUM_CTX],
+    input  logic       [   WEIGHT_W-1:0] i_weight         [NUM_CTX],
+    input  logic       [     RATE_W-1:0] i_rate           [NUM_CTX],
+    input  logic       [     RATE_W-1:0] i_ceil           [NUM_CTX],
     output logic                         o_len_fault,
     output logic       [      CTX_W-1:0] o_len_fault_ctx,
     output logic       [    NUM_CTX-1:0] o_ctx_busy
 );
 
   localparam int PHASE_W = $clog2(FRAME);
-  localparam logic [PHASE_W-1:0] PHASE_ISSUE = 2'd0;
-  localparam logic [PHASE_W-1:0] PHASE_ACCOUNT = 2'd1;
-  localparam logic [PHASE_W-1:0] PHASE_ELIGIBLE = 2'd2;
-  localparam logic [PHASE_W-1:0] PHASE_PICK = 2'd3;
+  localparam logic [PHASE_W-1:0] PHASE_ISSUE = PHASE_W'(0);
+  localparam logic [PHASE_W-1:0] PHASE_ACCOUNT = PHASE_W'(1);
+  localparam logic [PHASE_W-1:0] PHASE_ELIGIBLE = PHASE_W'(2);
+  localparam logic [PHASE_W-1:0] PHASE_PICK = PHASE_W'(3);
 
-  localparam int TIER_W = 2;
-  localparam int LLRS_W = 6;
+  localparam int TIER_W = SHARE_TIER_W;
+  localparam int LLRS_W = $clog2(LLR_PER_VEC + 1);
+  localparam int WORD_LLRS_W = $clog2(EGR_WORD_W / LLR_W);
+  localparam int PRODUCT_W = GRP_LEN_W + LLRS_W;
+  localparam int WHOLE_W = PRODUCT_W - WORD_LLRS_W + 1;
+  localparam int AVAIL_CMP_W = EGR_AVAIL_W + 1;
   localparam int SLOT_UNIT_W = $clog2(GROUP_MAX);
   localparam int QR_UNIT_W = QR_CYCLES_W;
   localparam int QR_GAP = 4;
+  localparam int QR_HOLD_W = $clog2(QR_GAP);
   localparam int REM_W = GRP_LEN_W + 1;
+  localparam int PICKS = 2;
   localparam int PICK_SPEC = 0;
   localparam int PICK_SAFE = 1;
   localparam int LEN_VALUES = 1 << GRP_LEN_W;
@@ -96,6 +102,7 @@ module jmd_sched
   logic [NUM_CTX-1:0] backlog_r;
   logic [NUM_CTX-1:0] len_bad_r;
   logic [EGR_GRP_W-1:0] words_r[NUM_CTX];
+  logic [EGR_AVAIL_W-1:0] avail[NUM_CTX];
 
   // Speculative candidate: the context that started in the last frame
   logic spec_valid_r;
@@ -109,13 +116,13 @@ module jmd_sched
   logic [EGR_GRP_W-1:0] spec_words_r[LEN_VALUES];
 
   // Picks, taken at PHASE_PICK
-  logic [NUM_CTX-1:0] slot_req[2];
-  logic [1:0] slot_pick_valid;
-  logic [CTX_W-1:0] slot_pick_ctx[2];
-  logic [TIER_W-1:0] slot_pick_tier[2];
-  logic [1:0] pick_valid_r;
-  logic [CTX_W-1:0] pick_ctx_r[2];
-  logic [TIER_W-1:0] pick_tier_r[2];
+  logic [NUM_CTX-1:0] slot_req[PICKS];
+  logic [PICKS-1:0] slot_pick_valid;
+  logic [CTX_W-1:0] slot_pick_ctx[PICKS];
+  logic [TIER_W-1:0] slot_pick_tier[PICKS];
+  logic [PICKS-1:0] pick_valid_r;
+  logic [CTX_W-1:0] pick_ctx_r[PICKS];
+  logic [TIER_W-1:0] pick_tier_r[PICKS];
   logic pick_spec_r;
 
   // Group start
@@ -130,8 +137,8 @@ module jmd_sched
   logic start;
   logic [CTX_W-1:0] start_ctx;
   logic [TIER_W-1:0] start_tier;
-  vec_tag_t pick_tag[2];
-  logic [EGR_GRP_W-1:0] pick_words[2];
+  vec_tag_t pick_tag[PICKS];
+  logic [EGR_GRP_W-1:0] pick_words[PICKS];
   logic [EGR_GRP_W-1:0] start_words;
   vec_tag_t start_tag;
   logic start_r;
@@ -139,6 +146,15 @@ module jmd_sched
   logic [TIER_W-1:0] start_tier_r;
   logic [GRP_LEN_W-1:0] start_len_r;
   logic start_blk_last_r;
+  logic [EGR_GRP_W-1:0] start_words_r;
+  logic rsv_late_r;
+  logic [EGR_AVAIL_W-1:0] rsv_late_own;
+  logic [EGR_AVAIL_W-1:0] rsv_late_other;
+
+  // RATE changes
+  logic [RATE_W-1:0] rate_q_r[NUM_CTX];
+  logic [RATE_W-1:0] ceil_q_r[NUM_CTX];
+  logic [NUM_CTX-1:0] share_change;
 
   // Group in progress
   logic [GRP_LEN_W-1:0] cur_left_r;
@@ -169,7 +185,7 @@ module jmd_sched
   logic qr_pick_valid_r;
   logic [CTX_W-1:0] qr_pick_ctx_r;
   logic [TIER_W-1:0] qr_pick_tier_r;
-  logic [$clog2(QR_GAP)-1:0] qr_hold_r;
+  logic [QR_HOLD_W-1:0] qr_hold_r;
   logic [CTX_W-1:0] qr_last_ctx_r;
   logic qr_grant;
   logic qr_grant_r;
@@ -201,11 +217,11 @@ module jmd_sched
   // ceil(len * per_vector / 32), saturated to the reservation width
   function automatic logic [EGR_GRP_W-1:0] group_words(logic [GRP_LEN_W-1:0] len,
                                                        logic [LLRS_W-1:0] per_vector);
-    logic [GRP_LEN_W+LLRS_W-1:0] product;
-    logic [GRP_LEN_W+LLRS_W-5:0] whole;
-    product = (GRP_LEN_W + LLRS_W)'(len) * (GRP_LEN_W + LLRS_W)'(per_vector);
-    whole   = product[GRP_LEN_W+LLRS_W-1:5] + (GRP_LEN_W + LLRS_W - 4)'(product[4:0] != '0);
-    return (whole > (GRP_LEN_W + LLRS_W - 4)'({EGR_GRP_W{1'b1}})) ? '1 : EGR_GRP_W'(whole);
+    logic [PRODUCT_W-1:0] product;
+    logic [  WHOLE_W-1:0] whole;
+    product = PRODUCT_W'(len) * PRODUCT_W'(per_vector);
+    whole   = WHOLE_W'(product[PRODUCT_W-1:WORD_LLRS_W]) + WHOLE_W'(product[WORD_LLRS_W-1:0] != '0);
+    return (whole > WHOLE_W'({EGR_GRP_W{1'b1}})) ? '1 : EGR_GRP_W'(whole);
   endfunction
 
   // Length check against what is left of the block
@@ -225,6 +241,24 @@ module jmd_sched
     end
   end
 
+  // Egress space at the sample
+  // jmd_egress shows a reservation two cycles after it sees it, and ours
+  // leaves at PHASE_ACCOUNT, so the sample at PHASE_ELIGIBLE misses the one
+  // in flight. The reserving context loses exactly its words. Any other
+  // context can lose the shared pages the reservation takes, at most one page
+  // per 16 words, so we take those off as well.
+  assign rsv_late_own = EGR_AVAIL_W'(start_words_r);
+  assign rsv_late_other = EGR_AVAIL_W'((EGR_AVAIL_W'(start_words_r) + EGR_AVAIL_W'(EGR_PAGE_WORDS - 1))
+      & ~EGR_AVAIL_W'(EGR_PAGE_WORDS - 1));
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      logic [EGR_AVAIL_W-1:0] late;
+      late = !rsv_late_r ? '0 : (start_ctx_r == CTX_W'(c)) ? rsv_late_own : rsv_late_other;
+      avail[c] = (i_egr_words_avail[c] > late) ? i_egr_words_avail[c] - late : '0;
+    end
+  end
+
   // Eligibility
   assign spec_onehot = spec_valid_r ? (NUM_CTX'(1) << spec_ctx_r) : '0;
 
@@ -239,7 +273,7 @@ module jmd_sched
       head_known[c] = i_grp_valid[c] && !(spec_valid_r && spec_ctx_r == CTX_W'(c));
       llrs[c] = vector_llrs(info.mode.nt, info.mode.mod);
       words[c] = group_words(i_grp_desc[c].len, llrs[c]);
-      fits[c] = 7'(words[c]) <= 7'(i_egr_words_avail[c]);
+      fits[c] = AVAIL_CMP_W'(words[c]) <= AVAIL_CMP_W'(avail[c]);
       rem_sat[c] = (rem > BLK_LEN_W'(GROUP_MAX + 1)) ? REM_W'(GROUP_MAX + 1) : REM_W'(rem);
       len_ok[c] = length_fits(i_grp_desc[c].len, i_grp_desc[c].blk_last, rem_sat[c]);
     end
@@ -264,7 +298,7 @@ module jmd_sched
       spec_ok_r <= spec_valid_r && run_ok[spec_ctx_r] && bank_ok[spec_ctx_r]
           && !i_ctx_flush[spec_ctx_r];
       spec_llrs_r <= llrs[spec_ctx_r];
-      spec_avail_r <= i_egr_words_avail[spec_ctx_r];
+      spec_avail_r <= avail[spec_ctx_r];
       spec_rem_r <= rem_sat[spec_ctx_r];
       words_r <= words;
     end else begin
@@ -287,8 +321,28 @@ module jmd_sched
         logic [EGR_GRP_W-1:0] need;
         need = (len <= GROUP_MAX) ? group_words(GRP_LEN_W'(len), spec_llrs_r) : '0;
         spec_words_r[len] <= need;
-        spec_fit_r[len]   <= (len != 0) && (len <= GROUP_MAX) && (7'(need) <= 7'(spec_avail_r));
+        spec_fit_r[len] <= (len != 0) && (len <= GROUP_MAX) &&
+            (AVAIL_CMP_W'(need) <= AVAIL_CMP_W'(spec_avail_r));
       end
+    end
+  end
+
+  // A RATE write that changes either field lifts the context's deficit
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        rate_q_r[c] <= '0;
+        ceil_q_r[c] <= '0;
+      end
+    end else begin
+      rate_q_r <= i_rate;
+      ceil_q_r <= i_ceil;
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      share_change[c] = (i_rate[c] != rate_q_r[c]) || (i_ceil[c] != ceil_q_r[c]);
     end
   end
 
@@ -299,7 +353,7 @@ module jmd_sched
   jmd_sched_share #(
       .UNIT_W  (SLOT_UNIT_W),
       .CHARGE_W(GRP_LEN_W),
-      .PICKS   (2)
+      .PICKS   (PICKS)
   ) u_slot_share (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -307,6 +361,7 @@ module jmd_sched
       .i_rate         (i_rate),
       .i_ceil         (i_ceil),
       .i_flush        (i_ctx_flush),
+      .i_change       (share_change),
       .i_tick         (phase_r == PHASE_ACCOUNT),
       .i_grant        (start_r),
       .i_grant_ctx    (start_ctx_r),
@@ -325,7 +380,7 @@ module jmd_sched
     if (!i_rst_n) begin
       pick_valid_r <= '0;
       pick_spec_r  <= 1'b0;
-      for (int p = 0; p < 2; p++) begin
+      for (int p = 0; p < PICKS; p++) begin
         pick_ctx_r[p]  <= '0;
         pick_tier_r[p] <= '0;
       end
@@ -355,7 +410,7 @@ module jmd_sched
   // Both picks' tags and words are formed in parallel and the late choice
   // between them comes last, which keeps the ingress-to-tag path short.
   always_comb begin
-    for (int p = 0; p < 2; p++) begin
+    for (int p = 0; p < PICKS; p++) begin
       logic [CTX_W-1:0] ctx;
       logic bank;
       logic [GRP_LEN_W-1:0] len;
@@ -421,16 +476,16 @@ module jmd_sched
   assign o_rd_tag = start ? start_tag : next_tag;
   assign o_grp_take = start;
   assign o_grp_take_ctx = start_ctx;
-  assign o_egr_rsv = start;
-  assign o_egr_rsv_ctx = start_ctx;
-  assign o_egr_rsv_words = start_words;
+  assign o_egr_rsv = start_r;
+  assign o_egr_rsv_ctx = start_ctx_r;
+  assign o_egr_rsv_words = start_words_r;
 
   always_comb begin
     o_ctx_busy = '0;
     o_ctx_busy[cur_tag_r.ctx] = cur_left_r != '0;
   end
 
-  // Start bookkeeping, applied at PHASE_ACCOUNT
+  // Start bookkeeping and the egress reservation, applied at PHASE_ACCOUNT
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       start_r          <= 1'b0;
@@ -438,15 +493,19 @@ module jmd_sched
       start_tier_r     <= '0;
       start_len_r      <= '0;
       start_blk_last_r <= 1'b0;
+      start_words_r    <= '0;
+      rsv_late_r       <= 1'b0;
       spec_valid_r     <= 1'b0;
       spec_ctx_r       <= '0;
     end else begin
-      start_r <= start;
+      start_r    <= start;
+      rsv_late_r <= start_r;
       if (start) begin
         start_ctx_r      <= start_ctx;
         start_tier_r     <= start_tier;
         start_len_r      <= start_len;
         start_blk_last_r <= start_blk_last;
+        start_words_r    <= start_words;
         spec_ctx_r       <= start_ctx;
       end
       if (phase_r == PHASE_ISSUE) begin
@@ -566,6 +625,7 @@ module jmd_sched
       .i_rate         (i_rate),
       .i_ceil         (i_ceil),
       .i_flush        (i_ctx_flush),
+      .i_change       (share_change),
       .i_tick         (1'b1),
       .i_grant        (qr_grant_r),
       .i_grant_ctx    (qr_grant_ctx_r),
@@ -608,7 +668,7 @@ module jmd_sched
       qr_done_ctx_r    <= i_qr_done_ctx;
       qr_done_cycles_r <= i_qr_done_cycles;
       if (qr_grant) begin
-        qr_hold_r     <= $clog2(QR_GAP)'(QR_GAP - 1);
+        qr_hold_r     <= QR_HOLD_W'(QR_GAP - 1);
         qr_last_ctx_r <= qr_pick_ctx_r;
       end else if (qr_hold_r != '0) begin
         qr_hold_r <= qr_hold_r - 1'b1;
@@ -648,10 +708,10 @@ module jmd_sched
   assign issue_bank_seq = i_bank_info[o_rd_tag.ctx][o_rd_tag.bank].seq;
   assign issue_ctx_runs = state_runs(i_ctx_state[o_rd_tag.ctx]);
   assign rsv_words_want = group_words(
-      i_grp_desc[o_egr_rsv_ctx].len,
+      i_grp_desc[o_grp_take_ctx].len,
       vector_llrs(
-          i_bank_info[o_egr_rsv_ctx][o_rd_tag.bank].mode.nt,
-          i_bank_info[o_egr_rsv_ctx][o_rd_tag.bank].mode.mod)
+          i_bank_info[o_grp_take_ctx][o_rd_tag.bank].mode.nt,
+          i_bank_info[o_grp_take_ctx][o_rd_tag.bank].mode.mod)
   );
   assign grant_bank_state = i_bank_info[o_qr_grant_ctx][i_job[o_qr_grant_ctx].bank].state;
 
@@ -674,10 +734,21 @@ module jmd_sched
       o_grp_take |-> i_grp_valid[o_grp_take_ctx] && i_grp_desc[o_grp_take_ctx].len != '0
       && i_grp_desc[o_grp_take_ctx].len <= GRP_LEN_W'(GROUP_MAX));
 
+  a_reserve_follows_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_grp_take |=> o_egr_rsv && o_egr_rsv_ctx == $past(
+      o_grp_take_ctx
+  ) && o_egr_rsv_words == $past(
+      rsv_words_want
+  ));
+
+  a_reserve_only_after_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_egr_rsv |-> $past(o_grp_take));
+
   a_reserve_words :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_egr_rsv |-> o_egr_rsv_words == rsv_words_want
-      && 7'(o_egr_rsv_words) <= 7'(i_egr_words_avail[o_egr_rsv_ctx]));
+      o_egr_rsv |-> AVAIL_CMP_W'(o_egr_rsv_words) <= AVAIL_CMP_W'(i_egr_words_avail[o_egr_rsv_ctx])
+      && !i_ctx_flush[o_egr_rsv_ctx]);
 
   a_no_flush_while_issuing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

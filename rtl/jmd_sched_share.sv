@@ -1,27 +1,25 @@
-// Share account of one resource (pipeline slots or QR engine time).
-//
-// Every context has a committed-rate token bucket, a ceiling token bucket and
-// a deficit counter, all charged with what the context used. A pick serves,
-// round robin, first a requester whose committed bucket holds a whole token,
-// then one with deficit credit. When none has credit but a blocked backlogged
-// context still has some, a requester may borrow down to minus one quantum,
-// so the blocked context keeps its turn. Otherwise every deficit gains a
-// quantum (weight x 2^UNIT_W) and a requester less than one quantum in debt
-// goes first. A context whose ceiling bucket is empty is never picked.
+// Share account of one resource (pipeline slots or QR engine time). Each
+// context has a committed-rate bucket, a ceiling bucket and a deficit, all
+// charged with what the context used. A pick serves the committed context
+// owed the most tokens first, then deficit credit round robin, then a borrow
+// or a refill, never past a ceiling.
+// i_change gives a context in debt one unit of credit, so a context whose
+// RATE was rewritten is served in its next turn of the credit round robin.
 module jmd_sched_share
   import jmd_pkg::*;
 #(
     parameter  int UNIT_W   = 4,
     parameter  int CHARGE_W = 5,
     parameter  int PICKS    = 1,
-    localparam int TIER_W   = 2
+    localparam int TIER_W   = SHARE_TIER_W
 ) (
     input  logic                i_clk,
     input  logic                i_rst_n,
-    input  logic [         4:0] i_weight       [NUM_CTX],
-    input  logic [         7:0] i_rate         [NUM_CTX],
-    input  logic [         7:0] i_ceil         [NUM_CTX],
+    input  logic [WEIGHT_W-1:0] i_weight       [NUM_CTX],
+    input  logic [  RATE_W-1:0] i_rate         [NUM_CTX],
+    input  logic [  RATE_W-1:0] i_ceil         [NUM_CTX],
     input  logic [ NUM_CTX-1:0] i_flush,
+    input  logic [ NUM_CTX-1:0] i_change,
     input  logic                i_tick,
     input  logic                i_grant,
     input  logic [   CTX_W-1:0] i_grant_ctx,
@@ -36,24 +34,27 @@ module jmd_sched_share
     output logic [  TIER_W-1:0] o_pick_tier    [  PICKS]
 );
 
-  localparam logic [TIER_W-1:0] TIER_COMMIT = 2'd0;
-  localparam logic [TIER_W-1:0] TIER_CREDIT = 2'd1;
-  localparam logic [TIER_W-1:0] TIER_REFILL = 2'd2;
-  localparam logic [TIER_W-1:0] TIER_BORROW = 2'd3;
+  localparam logic [TIER_W-1:0] TIER_COMMIT = TIER_W'(0);
+  localparam logic [TIER_W-1:0] TIER_CREDIT = TIER_W'(1);
+  localparam logic [TIER_W-1:0] TIER_REFILL = TIER_W'(2);
+  localparam logic [TIER_W-1:0] TIER_BORROW = TIER_W'(3);
 
   // Buckets count tokens with nine fractional bits. They hold at most two
   // quantum units (the burst) and go down to minus one unit.
-  localparam int FRAC_W = 9;
-  localparam int BKT_W = UNIT_W + FRAC_W + 3;
-  localparam logic signed [BKT_W-1:0] BKT_CAP = BKT_W'(2 << (UNIT_W + FRAC_W));
+  localparam int FRAC_W = RATE_W + 1;
+  localparam int BKT_UNITS = 2;
+  localparam int BKT_W = UNIT_W + FRAC_W + $clog2(BKT_UNITS) + 2;
+  localparam logic signed [BKT_W-1:0] BKT_CAP = BKT_W'(BKT_UNITS << (UNIT_W + FRAC_W));
   localparam logic signed [BKT_W-1:0] BKT_FLOOR = -BKT_W'(1 << (UNIT_W + FRAC_W));
   localparam logic signed [BKT_W-1:0] BKT_TOKEN = BKT_W'(1 << FRAC_W);
+  localparam int TOKEN_W = BKT_W - FRAC_W;
+  localparam int KEY_W = TOKEN_W + 1;
 
   // A deficit goes up to one quantum and, through borrowing, down to one
   // quantum and one charge below zero.
-  localparam int WEIGHT_MAX = 16;
-  localparam int DEF_W = UNIT_W + 6;
+  localparam int DEF_W = UNIT_W + $clog2(WEIGHT_MAX + 1) + 1;
   localparam logic signed [DEF_W-1:0] DEF_FLOOR = -DEF_W'((WEIGHT_MAX + 1) << UNIT_W);
+  localparam logic signed [DEF_W-1:0] DEF_LIFT = DEF_W'(1);
 
   if (CHARGE_W > UNIT_W + 1) begin : g_bad_charge
     $error("jmd_sched_share charges must fit in one quantum unit");
@@ -62,20 +63,21 @@ module jmd_sched_share
     $error("jmd_sched_share needs a power-of-two NUM_CTX");
   end
 
-  logic signed [  BKT_W-1:0] commit_r     [NUM_CTX];
-  logic signed [  BKT_W-1:0] ceiling_r    [NUM_CTX];
-  logic signed [  DEF_W-1:0] deficit_r    [NUM_CTX];
-  logic        [  CTX_W-1:0] commit_ptr_r;
-  logic        [  CTX_W-1:0] credit_ptr_r;
+  logic signed [   BKT_W-1:0] commit_r     [NUM_CTX];
+  logic signed [   BKT_W-1:0] ceiling_r    [NUM_CTX];
+  logic signed [   DEF_W-1:0] deficit_r    [NUM_CTX];
+  logic        [   CTX_W-1:0] commit_ptr_r;
+  logic        [   KEY_W-1:0] owed         [NUM_CTX];
+  logic        [   CTX_W-1:0] credit_ptr_r;
 
-  logic        [        4:0] weight       [NUM_CTX];
-  logic signed [  DEF_W-1:0] quantum      [NUM_CTX];
-  logic        [NUM_CTX-1:0] commit_ok_r;
-  logic        [NUM_CTX-1:0] ceiling_ok_r;
-  logic        [NUM_CTX-1:0] credit_r;
-  logic        [NUM_CTX-1:0] borrow_ok_r;
-  logic                      holding;
-  logic                      refill;
+  logic        [WEIGHT_W-1:0] weight       [NUM_CTX];
+  logic signed [   DEF_W-1:0] quantum      [NUM_CTX];
+  logic        [ NUM_CTX-1:0] commit_ok_r;
+  logic        [ NUM_CTX-1:0] ceiling_ok_r;
+  logic        [ NUM_CTX-1:0] credit_r;
+  logic        [ NUM_CTX-1:0] borrow_ok_r;
+  logic                       holding;
+  logic                       refill;
 
   // First requester after the last one served, wrapping around
   function automatic logic [CTX_W-1:0] rr_pick(logic [NUM_CTX-1:0] req, logic [CTX_W-1:0] last);
@@ -95,13 +97,37 @@ module jmd_sched_share
     return index;
   endfunction
 
+  // Requester with the largest key, lowest index among equal keys. The
+  // comparisons form a tree, so the path grows with log2(NUM_CTX).
+  function automatic logic [CTX_W-1:0] most_owed(logic [NUM_CTX-1:0] req,
+                                                 logic [KEY_W-1:0] key[NUM_CTX]);
+    logic [NUM_CTX-1:0] valid;
+    logic [  CTX_W-1:0] index [NUM_CTX];
+    logic [  KEY_W-1:0] best  [NUM_CTX];
+    for (int c = 0; c < NUM_CTX; c++) begin
+      valid[c] = req[c];
+      index[c] = CTX_W'(c);
+      best[c]  = key[c];
+    end
+    for (int step = 1; step < NUM_CTX; step = step * 2) begin
+      for (int c = 0; c + step < NUM_CTX; c = c + 2 * step) begin
+        if (valid[c+step] && (!valid[c] || best[c+step] > best[c])) begin
+          index[c] = index[c+step];
+          best[c]  = best[c+step];
+        end
+        valid[c] = valid[c] || valid[c+step];
+      end
+    end
+    return index[0];
+  endfunction
+
   // Weights outside 1..16 are taken as the nearest legal value
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
       if (i_weight[c] == '0) begin
-        weight[c] = 5'd1;
-      end else if (i_weight[c] > 5'(WEIGHT_MAX)) begin
-        weight[c] = 5'(WEIGHT_MAX);
+        weight[c] = WEIGHT_W'(WEIGHT_MIN);
+      end else if (i_weight[c] > WEIGHT_W'(WEIGHT_MAX)) begin
+        weight[c] = WEIGHT_W'(WEIGHT_MAX);
       end else begin
         weight[c] = i_weight[c];
       end
@@ -113,8 +139,8 @@ module jmd_sched_share
   // the rate asks. In the slot account this makes up for the wait behind a
   // group in progress, so a backlogged context gets its rate in every
   // 16,384-cycle window and not just on average.
-  localparam int RATE_SHIFT = FRAC_W - 8;
-  localparam logic signed [BKT_W-1:0] COMMIT_MARGIN = BKT_W'(3);
+  localparam int RATE_SHIFT = FRAC_W - RATE_W;
+  localparam logic signed [BKT_W-1:0] COMMIT_MARGIN = BKT_W'(RATE_MARGIN_HALVES);
 
   logic signed [BKT_W-1:0] commit_fill[NUM_CTX];
 
@@ -144,6 +170,16 @@ module jmd_sched_share
 
   assign holding = (i_backlog & credit_r & ceiling_ok_r) != '0;
 
+  // Committed order: whole tokens owed, offset so that the key is unsigned,
+  // then whether the context comes after the one served last
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      logic [TOKEN_W-1:0] tokens;
+      tokens  = TOKEN_W'(commit_r[c] >>> FRAC_W);
+      owed[c] = {tokens ^ (TOKEN_W'(1) << (TOKEN_W - 1)), CTX_W'(c) > commit_ptr_r};
+    end
+  end
+
   // Picks
   always_comb begin
     for (int p = 0; p < PICKS; p++) begin
@@ -157,7 +193,7 @@ module jmd_sched_share
       borrow_req = req & borrow_ok_r;
       o_pick_valid[p] = req != '0;
       if (commit_req != '0) begin
-        o_pick_ctx[p]  = rr_pick(commit_req, commit_ptr_r);
+        o_pick_ctx[p]  = most_owed(commit_req, owed);
         o_pick_tier[p] = TIER_COMMIT;
       end else if (credit_req != '0) begin
         o_pick_ctx[p]  = rr_pick(credit_req, credit_ptr_r);
@@ -195,13 +231,19 @@ module jmd_sched_share
 
         commit_sum = commit_r[c] + (i_tick ? commit_fill[c] : '0) -
             $signed(BKT_W'(charge) << FRAC_W);
-        ceiling_sum = ceiling_r[c] + $signed(BKT_W'(i_tick ? i_ceil[c] : 8'd0) << RATE_SHIFT) -
+        ceiling_sum = ceiling_r[c] + $signed(BKT_W'(i_tick ? i_ceil[c] : '0) << RATE_SHIFT) -
             $signed(BKT_W'(charge) << FRAC_W);
 
         // A refill tops a deficit up by one quantum, to one quantum at most
         deficit_add = refill ? quantum[c] : '0;
         deficit_base = (refill && deficit_r[c] > 0) ? '0 : deficit_r[c];
         deficit_sum = deficit_base + deficit_add - $signed(DEF_W'(charge));
+        if (deficit_sum < DEF_FLOOR) begin
+          deficit_sum = DEF_FLOOR;
+        end
+        if (i_change[c] && deficit_sum < DEF_LIFT) begin
+          deficit_sum = DEF_LIFT;
+        end
 
         if (i_flush[c]) begin
           commit_r[c]  <= BKT_CAP;
@@ -212,7 +254,7 @@ module jmd_sched_share
                          (commit_sum < BKT_FLOOR) ? BKT_FLOOR : commit_sum;
           ceiling_r[c] <= (ceiling_sum > BKT_CAP) ? BKT_CAP :
                           (ceiling_sum < BKT_FLOOR) ? BKT_FLOOR : ceiling_sum;
-          deficit_r[c] <= (deficit_sum < DEF_FLOOR) ? DEF_FLOOR : deficit_sum;
+          deficit_r[c] <= deficit_sum;
         end
       end
     end
@@ -233,6 +275,16 @@ module jmd_sched_share
   end
 
 `ifndef SYNTHESIS
+  logic [NUM_CTX-1:0] lifted_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lifted_r <= '0;
+    end else begin
+      lifted_r <= i_change & ~i_flush;
+    end
+  end
+
   a_charge_within_unit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_charge |-> 32'(i_charge_amount) <= (32'd1 << UNIT_W));
@@ -243,6 +295,10 @@ module jmd_sched_share
         deficit_r[c] >= DEF_FLOOR && deficit_r[c] <= $signed(
         DEF_W'(WEIGHT_MAX << UNIT_W)
     ));
+
+    a_change_lifts_deficit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        lifted_r[c] |-> deficit_r[c] >= DEF_LIFT);
 
     a_bucket_in_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -3,7 +3,10 @@
 
 Each unit is timed alone against a flip-flop (or a macro) on the other side
 of every port. Where both sides of a connection hold logic, the path through
-both must still fit the clock period with the wire between the units.
+both must still fit the clock period with the wire between the units. Every
+path from an input to an output of a unit (a feedthrough) is listed, and a
+connection fails when a path across it starts at an input of its driver or
+ends at an output of its load, that is, not at a register or macro.
 """
 import re
 import sys
@@ -25,22 +28,36 @@ def budget(port):
     return MACRO_OUTPUT if MACRO_OUTPUTS.match(port) else FLOP_OUTPUT
 
 
-def read_slack(log):
-    """Design name and worst slack per port from a synth_sta.tcl log."""
+def read_log(log):
+    """Design name, worst slack per port and feedthroughs from a synth_sta.tcl log."""
     design = None
     slack = {}
+    feedthroughs = []
+    counted = None
     with open(log) as text:
         for line in text:
+            fields = line.split()
             if line.startswith("design: "):
-                design = line.split()[1]
+                design = fields[1]
             elif line.startswith("port: "):
-                fields = line.split()
                 if len(fields) != 3:
                     sys.exit(f"error: {log}: cannot parse {line.strip()}")
                 slack[fields[1]] = None if fields[2] == "none" else float(fields[2])
+            elif line.startswith("feedthrough: "):
+                if len(fields) != 4:
+                    sys.exit(f"error: {log}: cannot parse {line.strip()}")
+                feedthroughs.append((fields[1], fields[2], float(fields[3])))
+            elif line.startswith("feedthroughs: "):
+                if len(fields) != 2 or not fields[1].isdigit():
+                    sys.exit(f"error: {log}: cannot parse {line.strip()}")
+                counted = int(fields[1])
     if design is None or not slack:
         sys.exit(f"error: {log}: no design or port lines")
-    return design, slack
+    if counted is None:
+        sys.exit(f"error: {log}: no feedthrough section (timing run before the check was added)")
+    if counted != len(feedthroughs):
+        sys.exit(f"error: {log}: {counted} feedthroughs counted but {len(feedthroughs)} listed")
+    return design, slack, feedthroughs
 
 
 def connections(top):
@@ -63,7 +80,18 @@ def connections(top):
 
 def main():
     top, logs = sys.argv[1], sys.argv[2:]
-    units = dict(read_slack(log) for log in logs)
+    units = {}
+    through_in = {}
+    through_out = {}
+    for log in logs:
+        design, slack, feedthroughs = read_log(log)
+        units[design] = slack
+        for in_port, out_port, ft_slack in feedthroughs:
+            print(f"feedthrough: {design}.{in_port} -> {design}.{out_port} {ft_slack:.1f} ps")
+            through_in.setdefault(design, {}).setdefault(in_port, []).append(out_port)
+            through_out.setdefault(design, {}).setdefault(out_port, []).append(in_port)
+        if not feedthroughs:
+            print(f"feedthrough: {design} none")
     drivers = {}
     loads = {}
     for module, port, signal in connections(top):
@@ -77,11 +105,20 @@ def main():
     # Signals indexed by stage are taken whole, so every level stage output
     # is paired with every load of the same array (conservative)
     failing = 0
+    unregistered = 0
     checked = 0
     worst = None
     for signal, sources in drivers.items():
         for source, out_port in sources:
             for sink, in_port in loads.get(signal, []):
+                starts = through_out.get(source, {}).get(out_port, [])
+                ends = through_in.get(sink, {}).get(in_port, [])
+                if starts or ends:
+                    unregistered += 1
+                    where = [f"starts at {source}.{port}" for port in starts]
+                    where += [f"ends at {sink}.{port}" for port in ends]
+                    print(f"failing: {source}.{out_port} -> {sink}.{in_port} "
+                          f"not register to register ({', '.join(where)})")
                 out_slack = units[source][out_port]
                 in_slack = units[sink][in_port]
                 if out_slack is None or in_slack is None:
@@ -97,8 +134,8 @@ def main():
     if worst is None:
         sys.exit("error: no connection between timed units")
     print(f"between units: {checked} connections, {failing} failing, "
-          f"worst {worst[0]:.1f} ps {worst[1]}")
-    sys.exit(1 if failing else 0)
+          f"worst {worst[0]:.1f} ps {worst[1]}, {unregistered} not register to register")
+    sys.exit(1 if failing or unregistered else 0)
 
 
 if __name__ == "__main__":

@@ -57,3 +57,30 @@ foreach name [lsort -unique $names] {
   set from_to [expr {[get_property [lindex $ports 0] direction] eq "input" ? "-from" : "-to"}]
   puts "port: $name [lindex [worst_path $from_to $ports] 0]"
 }
+
+# Feedthroughs, worst path of each input and output pair
+# Such a path passes the unit without a register, so the budgets of its two
+# ports do not describe it. syn/ports.py fails it where it meets another unit.
+set inputs {}
+set outputs {}
+foreach name [lsort -unique $names] {
+  if { $name in {i_clk i_rst_n} } {
+    continue
+  }
+  if { [get_property [lindex [get_ports $name] 0] direction] eq "input" } {
+    lappend inputs $name
+  } else {
+    lappend outputs $name
+  }
+}
+set feedthroughs 0
+foreach out $outputs {
+  foreach in $inputs {
+    set path [lindex [find_timing_paths -path_delay max -from [get_ports $in] -to [get_ports $out]] 0]
+    if { $path ne {} } {
+      puts "feedthrough: $in $out [format %.1f [get_property $path slack]]"
+      incr feedthroughs
+    }
+  }
+}
+puts "feedthroughs: $feedthroughs"

@@ -8,6 +8,7 @@ module tb_csr;
   localparam int RING_IDX_W = 16;
   localparam int STATS = 5;
   localparam int LAST_CTX = NUM_CTX - 1;
+  localparam int SPEC_RATE_SUM = 512;
   localparam int SMP_SHARED = SMP_PAGES - NUM_CTX * SMP_RSV_PAGES;
   localparam int EGR_SHARED = EGR_PAGES - NUM_CTX * 3;
 
@@ -49,7 +50,8 @@ module tb_csr;
   localparam logic [31:0] EVT_CFG_ERR = 32'h08;
   localparam logic [31:0] EVT_CFG_BUSY = 32'h10;
   localparam logic [31:0] EVT_RSV_ERR = 32'h20;
-  localparam logic [31:0] EVT_ALL = 32'h3F;
+  localparam logic [31:0] EVT_RATE_ERR = 32'h40;
+  localparam logic [31:0] EVT_ALL = 32'h7F;
 
   logic                        clk;
   logic                        rst_n;
@@ -395,9 +397,10 @@ module tb_csr;
     write(ctx_addr(c, R_WEIGHT), 32'd17);
     check_reg("WEIGHT out of range", ctx_addr(c, R_WEIGHT), 32'd16);
     expect_eq("o_weight", 32'(weight[c]), 32'd16);
-    write(ctx_addr(c, R_RATE), 32'hFFFF_FFFF);
-    check_reg("RATE", ctx_addr(c, R_RATE), 32'h00FF_00FF);
-    expect_eq("o_rate", 32'({ceil[c], rate[c]}), 32'hFFFF);
+    write(ctx_addr(c, R_RATE), 32'hFFFF_FFF0);
+    check_reg("RATE", ctx_addr(c, R_RATE), 32'h00FF_00F0);
+    expect_eq("o_rate", 32'({ceil[c], rate[c]}), 32'hFFF0);
+    write(ctx_addr(c, R_RATE), 32'h0);
     write(ctx_addr(c, R_AXI_LIMIT), 32'd8);
     write(ctx_addr(c, R_AXI_LIMIT), 32'd9);
     write(ctx_addr(c, R_AXI_LIMIT), 32'd0);
@@ -634,6 +637,87 @@ module tb_csr;
     write(ctx_addr(c0, R_EGR_RSV), 32'd3 | (32'(EGR_SHARED / 2) << 16));
     write(ctx_addr(c1, R_EGR_RSV), 32'd3 | (32'(EGR_SHARED / 2) << 16));
     check_reg("POOLS restored", A_POOLS, 32'(SMP_SHARED) | (32'(EGR_SHARED) << 16));
+  endtask
+
+  // Committed-rate bound: the sum of 2 R + 3 over committed contexts stays
+  // within 512, and a committed context's ceiling is 0 or at least R + 2
+  function automatic int rate_term(int rate_value);
+    return rate_value == 0 ? 0 : 2 * rate_value + 3;
+  endfunction
+
+  task automatic expect_rate_refused(string what, int c, logic [31:0] data, logic [31:0] held);
+    write(ctx_addr(c, R_RATE), data);
+    check_reg({what, ": RATE kept"}, ctx_addr(c, R_RATE), held);
+    check_reg({what, ": RATE_ERR"}, ctx_addr(c, R_EVENT), EVT_RATE_ERR);
+    expect_eq({what, ": o_rate and o_ceil kept"}, 32'({ceil[c], rate[c]}), 32'({
+              held[23:16], held[7:0]}));
+    if (irq != ((event_en_of(c) & EVT_RATE_ERR) != 0)) begin
+      error({what, ": o_irq does not follow RATE_ERR and its enable"});
+    end
+    write(ctx_addr(c, R_EVENT), EVT_RATE_ERR);
+  endtask
+
+  task automatic expect_rate_taken(string what, int c, logic [31:0] data);
+    write(ctx_addr(c, R_RATE), data);
+    check_reg({what, ": RATE"}, ctx_addr(c, R_RATE), data & 32'h00FF_00FF);
+    check_reg({what, ": no event"}, ctx_addr(c, R_EVENT), 32'h0);
+    expect_eq({what, ": o_rate and o_ceil"}, 32'({ceil[c], rate[c]}), 32'({data[23:16], data[7:0]
+              }));
+  endtask
+
+  task automatic test_rate_bound();
+    int last = LAST_CTX;
+    int each;
+    int sum;
+    int top;
+    int c = int'(rng.below(NUM_CTX - 1));
+
+    // Fill every context but the last, then the last one up to the bound
+    each = (SPEC_RATE_SUM - 3 * NUM_CTX - 2 * 7) / (2 * (NUM_CTX - 1));
+    sum  = 0;
+    for (int k = 0; k < NUM_CTX - 1; k++) begin
+      expect_rate_taken($sformatf("context %0d committed to %0d", k, each), k, 32'(each));
+      sum += rate_term(each);
+    end
+    top = (SPEC_RATE_SUM - sum - 3) / 2;
+    write(ctx_addr(last, R_EVENT_EN), EVT_RATE_ERR);
+    expect_rate_taken("last context up to the bound", last, 32'(top));
+    expect_rate_refused("one past the bound", last, 32'(top + 1), 32'(top));
+    if (irq) begin
+      error("interrupt still high after RATE_ERR was cleared");
+    end
+    write(ctx_addr(last, R_EVENT_EN), 32'h0);
+    expect_rate_refused("far past the bound, with a ceiling", last, 32'h00FF_00FE, 32'(top));
+
+    // Another context may not grow either, but may shrink or clear at any time
+    expect_rate_refused("a full context grows by one", c, 32'(each + 1), 32'(each));
+    expect_rate_taken("a full context shrinks", c, 32'(each - 1));
+    expect_rate_taken("and grows back", c, 32'(each));
+    expect_rate_taken("a full context clears its commitment", c, 32'h0);
+    expect_rate_refused("a new commitment that does not fit", c, 32'(each + 2), 32'h0);
+    expect_rate_taken("a commitment that fits again", c, 32'(each));
+
+    // Ceiling rule, in every state
+    expect_rate_taken("the last context cleared", last, 32'h0);
+    expect_rate_refused("ceiling R + 1", last, 32'(2) | (32'(2 + 1) << 16), 32'h0);
+    expect_rate_taken("ceiling R + 2", last, 32'(2) | (32'(2 + 2) << 16));
+    expect_rate_refused("ceiling R + 1 over a taken value", last, 32'(3) | (32'(3 + 1) << 16),
+                        32'(2) | (32'(2 + 2) << 16));
+    expect_rate_taken("ceiling 0 with a commitment", last, 32'(3));
+    expect_rate_taken("any ceiling without a commitment", last, 32'h0001_0000);
+    ctx_state[last] <= CTX_RUNNING;
+    @(posedge clk);
+    expect_rate_refused("ceiling below R + 2 while running", last, 32'(4) | (32'(5) << 16),
+                        32'h0001_0000);
+    expect_rate_refused("past the bound while running", last, 32'(top + 1), 32'h0001_0000);
+    expect_rate_taken("up to the bound while running", last, 32'(top));
+    ctx_state[last] <= CTX_DISABLED;
+    @(posedge clk);
+
+    // Leave every context without a commitment
+    for (int k = 0; k < NUM_CTX; k++) begin
+      expect_rate_taken($sformatf("context %0d cleared", k), k, 32'h0);
+    end
   endtask
 
   // Reserve below the minimum of the configuration in force or pending
@@ -941,6 +1025,7 @@ module tb_csr;
     test_commit_races();
     test_reserve_pool();
     test_reserve_min();
+    test_rate_bound();
     test_events();
     test_same_cycle();
 

@@ -16,6 +16,7 @@ module tb_sched;
   localparam int EGR_DELAY = 2;
   localparam int SETTLE = 4;
   localparam longint FRAME_CYCLES = longint'(FRAME);
+  localparam int RATE_SUM_HALVES = 512;
 
   logic clk;
   logic rst_n;
@@ -189,6 +190,19 @@ module tb_sched;
   bit flush_next[N];
   bit fault_next[N];
 
+  // Reservation expected after a take, the one just made, and the one the
+  // DUT corrects its egress sample for
+  bit rsv_due;
+  int rsv_due_ctx;
+  int rsv_due_len;
+  int rsv_due_words;
+  bit rsv_seen;
+  int rsv_seen_ctx;
+  int rsv_seen_words;
+  bit rsv_late;
+  int rsv_late_ctx;
+  int rsv_late_words;
+
   // Bookkeeping
   longint cycle;
   longint phase_ref;
@@ -254,6 +268,9 @@ module tb_sched;
 
   // Model state after a global reset
   task automatic model_reset();
+    rsv_due  = 1'b0;
+    rsv_seen = 1'b0;
+    rsv_late = 1'b0;
     for (int c = 0; c < N; c++) begin
       ing_blk[c] = 0;
       ing_off[c] = 0;
@@ -339,11 +356,28 @@ module tb_sched;
         || (head.blk_last && pos + int'(head.len) != blk_desc_len[c][n])) begin
       return 1'b0;
     end
-    return group_words(int'(head.len), blk_mode[c][n]) <= int'(egr_avail[c]);
+    return group_words(int'(head.len), blk_mode[c][n]) <= avail_seen(c);
+  endfunction
+
+  // Egress space as the DUT judges it. Its reservation shows in egr_avail
+  // only after its next eligibility sample, so it takes the words in flight
+  // off itself: all of them for the reserving context, and a page per 16 for
+  // the others, which may lose shared pages.
+  function automatic int avail_seen(int c);
+    int late;
+    late = 0;
+    if (rsv_late) begin
+      late = (c == rsv_late_ctx) ? rsv_late_words : 16 * ((rsv_late_words + 15) / 16);
+    end
+    return int'(egr_avail[c]) > late ? int'(egr_avail[c]) - late : 0;
   endfunction
 
   task automatic observe();
     bit any_eligible;
+
+    rsv_late = rsv_seen;
+    rsv_late_ctx = rsv_seen_ctx;
+    rsv_late_words = rsv_seen_words;
 
     // Busy flag: high while the context has vectors of a group left
     for (int c = 0; c < N; c++) begin
@@ -383,6 +417,40 @@ module tb_sched;
       end
     end
 
+    // Egress reservation, from registers in the cycle after the take
+    rsv_seen = 1'b0;
+    if (rsv_due) begin
+      if (!egr_rsv || int'(egr_rsv_ctx) != rsv_due_ctx) begin
+        error("take without an egress reservation in the next cycle");
+      end else begin
+        if (int'(egr_rsv_words) != rsv_due_words) begin
+          error($sformatf(
+                "reserved %0d words for a %0d-vector group, expected %0d",
+                egr_rsv_words,
+                rsv_due_len,
+                rsv_due_words
+                ));
+        end
+        if (rsv_due_words > cfg_egr_cap[rsv_due_ctx] - egr_used[rsv_due_ctx]) begin
+          error($sformatf(
+                "reservation of %0d words with %0d free",
+                rsv_due_words,
+                cfg_egr_cap[rsv_due_ctx] - egr_used[rsv_due_ctx]
+                ));
+        end
+        egr_used[rsv_due_ctx] += rsv_due_words;
+        releases.push_back('{
+                           cycle + longint'(rsv_due_len) * FRAME_CYCLES + longint'(cfg_egr_latency),
+                           rsv_due_ctx, rsv_due_words});
+        rsv_seen = 1'b1;
+        rsv_seen_ctx = rsv_due_ctx;
+        rsv_seen_words = rsv_due_words;
+      end
+    end else if (egr_rsv) begin
+      error("egress reservation without a take");
+    end
+    rsv_due = 1'b0;
+
     // Group take
     if (grp_take) begin
       int c;
@@ -401,27 +469,10 @@ module tb_sched;
       if (rd_active[c]) begin
         error($sformatf("take of context %0d while its previous group is unfinished", c));
       end
-      if (!egr_rsv || egr_rsv_ctx != grp_take_ctx) begin
-        error("take without an egress reservation");
-      end else begin
-        int want;
-        want = group_words(int'(head.len), blk_mode[c][ing_blk[c]]);
-        if (int'(egr_rsv_words) != want) begin
-          error($sformatf(
-                "reserved %0d words for a %0d-vector group, expected %0d",
-                egr_rsv_words,
-                head.len,
-                want
-                ));
-        end
-        if (want > cfg_egr_cap[c] - egr_used[c]) begin
-          error($sformatf(
-                "reservation of %0d words with %0d free", want, cfg_egr_cap[c] - egr_used[c]));
-        end
-        egr_used[c] += want;
-        releases.push_back('{cycle + longint'(head.len) * FRAME_CYCLES + longint'(cfg_egr_latency),
-                           c, want});
-      end
+      rsv_due = 1'b1;
+      rsv_due_ctx = c;
+      rsv_due_len = int'(head.len);
+      rsv_due_words = group_words(int'(head.len), blk_mode[c][ing_blk[c]]);
       rd_active[c] = 1'b1;
       rd_blk[c] = ing_blk[c];
       rd_len[c] = int'(head.len);
@@ -435,8 +486,6 @@ module tb_sched;
       ing_hide[c] = int'(rand_below(4)) + 1;
       ing_stale[c] = cfg_hide_stale && rand_below(2) == 1;
       ing_stale_desc[c] = head;
-    end else if (egr_rsv) begin
-      error("egress reservation without a take");
     end
 
     // Vector issue
@@ -1136,6 +1185,103 @@ module tb_sched;
     end_test("commit");
   endtask
 
+  // Every context committed, with the committed-rate sum at its bound.
+  // Context 0 has 25% and the lowest weight.
+  task automatic test_commit_all(output real worst_short);
+    real expected  [N];
+    real min_share [N];
+    real max_share [N];
+    real worst_pp;
+    real worst_rel;
+    int  windows;
+    int  spare;
+    begin_test("every context committed, the rate sum at its bound");
+    setup_defaults();
+    for (int c = 0; c < N; c++) begin
+      define_blocks(c, MAX_BLOCKS, 1, 0, 1'b0);
+      weight[c] = (c == 0) ? 5'd1 : 5'd16;
+    end
+    rate[0] = 8'd64;
+    spare   = RATE_SUM_HALVES - (2 * 64 + 3);
+    for (int c = 1; c < N; c++) begin
+      rate[c] = 8'((spare / (N - c) - 3) / 2);
+      spare   = spare - (2 * int'(rate[c]) + 3);
+    end
+    $display("   sum of 2 RATE + 3: %0d of %0d", RATE_SUM_HALVES - spare, RATE_SUM_HALVES);
+    global_reset();
+    for (int c = 0; c < N; c++) begin
+      enable(c);
+    end
+    run_cycles(14 * WINDOW_CYCLES);
+    for (int c = 0; c < N; c++) begin
+      expected[c] = real'(rate[c]) / real'(RATE_FULL);
+    end
+    window_shares(2000, expected, N, worst_pp, worst_rel, min_share, max_share, windows);
+    worst_short = 1.0;
+    for (int c = 0; c < N; c++) begin
+      if (min_share[c] - expected[c] < worst_short) begin
+        worst_short = min_share[c] - expected[c];
+      end
+      $display("   context %0d rate %0d: worst window %5.2f%% (committed %5.2f%%)", c, rate[c],
+               100.0 * min_share[c], 100.0 * expected[c]);
+      if (min_share[c] < expected[c]) begin
+        error($sformatf("context %0d got %5.2f%% in its worst window", c, 100.0 * min_share[c]));
+      end
+    end
+    if (windows < 10 * WINDOW_FRAMES) begin
+      error("committed run too short");
+    end
+    end_test("commit all");
+  endtask
+
+  // A committed context with the lowest weight lives on its commitment until
+  // its deficit is deep in debt, then its RATE is cleared. Counting the
+  // cycles in which it has an eligible group, it must start one after at
+  // most the group in progress and one group of every other context. It is
+  // committed again for the next round of the test.
+  task automatic test_rate_removed(output int worst_wait);
+    int bound;
+    begin_test("committed context with its RATE cleared among flooding contexts");
+    setup_defaults();
+    for (int c = 0; c < N; c++) begin
+      define_blocks(c, MAX_BLOCKS, 1, 0, 1'b0);
+      weight[c] = (c == 0) ? 5'd1 : 5'(WEIGHT_MAX);
+    end
+    bound   = FRAME * GROUP_MAX * (N + 2);
+    rate[0] = 8'd64;
+    global_reset();
+    for (int c = 0; c < N; c++) begin
+      enable(c);
+    end
+    worst_wait = 0;
+    for (int round = 0; round < 8; round++) begin
+      int waited;
+      int elapsed;
+      run_cycles(2 * WINDOW_CYCLES + int'(rand_below(FRAME * GROUP_MAX)));
+      rate[0] = 8'd0;
+      waited  = 0;
+      elapsed = 0;
+      @(negedge clk);
+      while (!(grp_take && grp_take_ctx == '0) && waited < 4 * bound) begin
+        if (eligible_now(0)) begin
+          waited++;
+        end
+        elapsed++;
+        @(negedge clk);
+      end
+      $display("   round %0d: first group after %0d cycles, %0d of them eligible (bound %0d)",
+               round, elapsed, waited, bound);
+      if (waited > worst_wait) begin
+        worst_wait = waited;
+      end
+      if (waited > bound) begin
+        error($sformatf("context 0 waited %0d eligible cycles after its RATE was cleared", waited));
+      end
+      rate[0] = 8'd64;
+    end
+    end_test("rate removed");
+  endtask
+
   // A ceiling of 12.5% on a context that would otherwise win most slots
   task automatic test_ceiling();
     int count;
@@ -1463,6 +1609,9 @@ module tb_sched;
   real commit_share[2];
   real qr_commit_min;
   real qr_commit_share;
+  real commit_all_short;
+  int rate_removed_wait;
+  string only;
 
   initial begin
     if (!$value$plusargs("seed=%d", rng_state)) begin
@@ -1473,6 +1622,22 @@ module tb_sched;
     rst_n = 1'b0;
     cycle = 0;
     setup_defaults();
+    // One test alone, for a quicker run while debugging
+    if ($value$plusargs("only=%s", only)) begin
+      if (only == "commit_all") begin
+        test_commit_all(commit_all_short);
+      end else if (only == "rate_removed") begin
+        test_rate_removed(rate_removed_wait);
+      end else if (only == "egress") begin
+        test_egress();
+      end else begin
+        error($sformatf("no test %s", only));
+      end
+      if (errors != 0) begin
+        $fatal(1, "FAIL: %0d errors", errors);
+      end
+      $finish;
+    end
     test_bubble_contexts();
     test_bubble_same_context(1'b0);
     test_bubble_same_context(1'b1);
@@ -1483,6 +1648,8 @@ module tb_sched;
     test_fairness(1, fair_pp[1], fair_rel[1]);
     test_commit(1, commit_min[0], commit_share[0]);
     test_commit(3, commit_min[1], commit_share[1]);
+    test_commit_all(commit_all_short);
+    test_rate_removed(rate_removed_wait);
     test_ceiling();
     test_qr_share(qr_pp);
     test_qr_commit(qr_commit_min, qr_commit_share);
@@ -1494,6 +1661,11 @@ module tb_sched;
     $display(
         "committed share with two others committed: %5.2f%% overall, %5.2f%% in the worst window",
         100.0 * commit_share[1], 100.0 * commit_min[1]);
+    $display(
+        "every context committed, rate sum at its bound: worst window %5.2f points %s the committed share",
+        100.0 * (commit_all_short < 0.0 ? -commit_all_short : commit_all_short),
+        commit_all_short < 0.0 ? "below" : "above");
+    $display("first group after a RATE change: %0d cycles at worst", rate_removed_wait);
     $display("QR engine worst deviation over the run: %4.2f percentage points", qr_pp);
     $display(
         "committed QR time against one-vector blocks: %5.2f%% overall, %5.2f%% in the worst window",
