@@ -207,3 +207,55 @@ Findings
      - QR grants are charged with actual QR cycles to the same shares in
        their own accounts.
      - ``test-top-iso_qr_share`` (``make measure-isolation``) passes. ``test-sched`` shows the committed share over a run and allows a window to fall up to two jobs short (listed in the README).
+   * - 27
+     - A context that had lived on a committed share of 25% had its deficit
+       at the floor. With its ``RATE`` set back to 0 it went 213,530 cycles
+       without a slot in a full-build soak, waiting for 17 rounds of the
+       weighted shares.
+     - serious
+     - A ``RATE`` write that changes either field gives the context one unit
+       of credit in both accounts if it is in debt, so it is served in its
+       next turn of the credit round robin.
+     - ``test-sched`` clears the ``RATE`` of a context at 25% and weight 1
+       among 15 flooding contexts of weight 16, eight times, and passes with
+       824 cycles at worst against the bound of 1,152. The top-level test is
+       ``test-top-rate_removed``, written from the interface specification
+       and not run here.
+   * - 28
+     - The committed-slot guarantee held only while the committed shares
+       added up to at most 75%. At about 98% a context committed to 25% got
+       24.32% in its worst window, and nothing stopped software from
+       programming that.
+     - serious
+     - The committed shares plus 1.5 for each committed context may add up
+       to 256 (the sum of ``2 R + 3`` at most 512), and a committed context's
+       ceiling must be 0 or at least ``R + 2``. ``jmd_csr`` refuses a
+       ``RATE`` write outside that region with ``EVENT.RATE_ERR``. Committed
+       picks go to the context owed the most tokens, so a large commitment
+       does not wait behind a round of small ones.
+     - ``test-csr`` checks the refusals at and past the bound, in DISABLED
+       and RUNNING, and the interrupt, and passes. ``test-sched`` commits all
+       16 contexts with the sum at 512 (one at 25%) and passes, every context
+       at least 0.12 points above its share in its worst window. The
+       top-level tests are ``test-top-iso_committed_all`` and
+       ``test-top-rate_refused``, written from the interface specification
+       and not run here.
+   * - 29
+     - The egress reservation of ``jmd_sched`` was combinational from the
+       ingress head and the context state, so a path ran from ``jmd_ingress``
+       through ``jmd_sched`` into ``jmd_egress`` and its timing was not
+       covered by the budgets of either unit.
+     - minor
+     - The reservation leaves from registers one cycle after the group start,
+       and the next eligibility sample takes off what is in flight.
+       ``syn/ports.py`` lists every feedthrough and fails a connection whose
+       paths do not start and end at a register or macro.
+     - ``test-sched`` checks every reservation one cycle after its take and
+       passes. ``syn/ports.py`` on the timing logs of ``make
+       synth-jmd_sched`` and ``make synth-jmd_egress`` passes: 4
+       connections, none failing, none with a feedthrough. It lists 28 other
+       feedthroughs of ``jmd_sched`` (``o_rd_valid``, ``o_rd_tag``,
+       ``o_grp_take``, ``o_qr_grant`` and ``o_bank_load`` with its fields),
+       which the same check fails once the logs of ``jmd_ingress``,
+       ``jmd_ctx``, ``jmd_jobq`` and ``jmd_chst`` are given too. Those units
+       were not synthesized here.

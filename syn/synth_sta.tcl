@@ -73,8 +73,15 @@ foreach name [lsort -unique $names] {
     lappend outputs $name
   }
 }
+set input_ports {}
+foreach in $inputs {
+  lappend input_ports {*}[get_ports $in]
+}
 set feedthroughs 0
 foreach out $outputs {
+  if { [find_timing_paths -path_delay max -from $input_ports -to [get_ports $out]] eq {} } {
+    continue
+  }
   foreach in $inputs {
     set path [lindex [find_timing_paths -path_delay max -from [get_ports $in] -to [get_ports $out]] 0]
     if { $path ne {} } {
