@@ -899,11 +899,11 @@ ignored for the three cycles after its take, whatever ``i_grp_valid`` shows.
 Egress reservation
 ~~~~~~~~~~~~~~~~~~
 
-The reservation leaves from registers. ``o_egr_rsv``, ``o_egr_rsv_ctx`` and
-``o_egr_rsv_words`` are high for one cycle at phase 1, the cycle after the
-group's start, and ``i_egr_words_avail`` goes only into registers, so no path
-runs from an input of ``jmd_sched`` to these outputs or from
-``i_egr_words_avail`` to any output. ``jmd_egress`` shows a reservation in
+The reservation leaves from registers. ``o_egr_rsv`` is high for one cycle
+at phase 1, the cycle after the group's start, with ``o_egr_rsv_ctx`` and
+``o_egr_rsv_words`` of that group. ``i_egr_words_avail`` goes only into
+registers, so no path runs from an input of ``jmd_sched`` to the reservation
+outputs or from ``i_egr_words_avail`` to any output. ``jmd_egress`` shows a reservation in
 ``o_words_avail`` two cycles after it sees it, which is after the phase 2
 sample of the next frame. We therefore correct that sample for the
 reservation in flight. The reserving context's value is lowered by the
