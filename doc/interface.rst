@@ -439,20 +439,6 @@ shared by weighted deficit round robin in proportion to ``WEIGHT``. A context
 above its ceiling share is not served. The QR engine is shared by the same
 rules in its own account, charged with the QR cycles each job takes.
 
-Every slot a context receives is charged to its deficit, committed or not,
-so a context that has lived on its committed share can be far in debt. When a
-``RATE`` write changes either field, we give the context one unit of credit
-in both accounts if its deficit is lower (a deficit of 1 slot and of 1 QR
-cycle). This is within the range that a backlogged context without a
-commitment can have. A context whose ``RATE`` is set to 0 is then served in
-its next turn of the weighted round robin. If it has an eligible group
-throughout, it starts a group within ``64 (NUM_CTX + 2)`` cycles of the
-cycle in which the write takes effect (1,152 cycles in the full build, 384 in
-the reduced build). This covers the group in progress and one group of every
-other context. The bound assumes that the context's own ceiling does not
-hold it back, and slots that other contexts take from their commitments in
-that time come on top of it.
-
 ``RATE[7:0]`` holds the committed share ``R`` and ``RATE[23:16]`` the ceiling
 share ``C``, both in 1/256 of the vector slots and of the QR engine cycles. A
 value of 0 means no commitment or no ceiling. For example, software writes
@@ -505,6 +491,20 @@ software lowers the one that gives first and raises the other afterwards.
 
 A context gets its committed share or its weighted share of what the
 committed contexts leave, whichever is larger.
+
+Every slot a context receives is charged to its deficit, committed or not,
+so a context that has lived on its committed share can be far in debt. When a
+``RATE`` write changes either field, we give the context one unit of credit
+in both accounts if its deficit is lower (a deficit of 1 slot and of 1 QR
+cycle). This is within the range that a backlogged context without a
+commitment can have. A context whose ``RATE`` is set to 0 is then served in
+its next turn of the weighted round robin. If it has an eligible group
+throughout, it starts a group within ``64 (NUM_CTX + 2)`` cycles of the
+cycle in which the write takes effect (1,152 cycles in the full build, 384 in
+the reduced build). This covers the group in progress and one group of every
+other context. The bound assumes that the context's own ceiling does not
+hold it back, and slots that other contexts take from their commitments in
+that time come on top of it.
 
 Egress space
 ~~~~~~~~~~~~
