@@ -77,6 +77,7 @@ module jmd_sched
   localparam int QR_HOLD_W = $clog2(QR_GAP);
   localparam int REM_W = GRP_LEN_W + 1;
   localparam int PICKS = 2;
+  localparam int QR_PICKS = 1;
   localparam int PICK_SPEC = 0;
   localparam int PICK_SAFE = 1;
   localparam int LEN_VALUES = 1 << GRP_LEN_W;
@@ -178,10 +179,10 @@ module jmd_sched
   logic [NUM_CTX-1:0] qr_bank_free;
   logic [NUM_CTX-1:0] qr_cand_r;
   logic [NUM_CTX-1:0] qr_backlog_r;
-  logic [NUM_CTX-1:0] qr_req[1];
-  logic [0:0] qr_pick_valid;
-  logic [CTX_W-1:0] qr_pick_ctx[1];
-  logic [TIER_W-1:0] qr_pick_tier[1];
+  logic [NUM_CTX-1:0] qr_req[QR_PICKS];
+  logic [QR_PICKS-1:0] qr_pick_valid;
+  logic [CTX_W-1:0] qr_pick_ctx[QR_PICKS];
+  logic [TIER_W-1:0] qr_pick_tier[QR_PICKS];
   logic qr_pick_valid_r;
   logic [CTX_W-1:0] qr_pick_ctx_r;
   logic [TIER_W-1:0] qr_pick_tier_r;
@@ -617,7 +618,7 @@ module jmd_sched
   jmd_sched_share #(
       .UNIT_W  (QR_UNIT_W),
       .CHARGE_W(QR_CYCLES_W),
-      .PICKS   (1)
+      .PICKS   (QR_PICKS)
   ) u_qr_share (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),

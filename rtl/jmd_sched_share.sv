@@ -287,7 +287,7 @@ module jmd_sched_share
 
   a_charge_within_unit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_charge |-> 32'(i_charge_amount) <= (32'd1 << UNIT_W));
+      i_charge |-> int'(i_charge_amount) <= (1 << UNIT_W));
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_check
     a_deficit_in_range :
