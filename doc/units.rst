@@ -760,8 +760,8 @@ can take now: the words left in its open page plus 16 for each page it can
 still obtain (unused reserve pages, and free shared pages up to its ceiling).
 A reservation allocates every page the group will touch, so the words of an
 issued group are always there. The value reflects a reservation within two
-cycles. ``jmd_sched`` reserves at most once every four cycles and never more
-words than ``o_words_avail`` shows. New pages come from the context's unused
+cycles. ``jmd_sched`` reserves at most once every four cycles, from
+registers, and never more words than ``o_words_avail`` shows. New pages come from the context's unused
 reserve first and then from the shared pages, and a page that goes back is
 counted as a shared page first.
 
@@ -905,7 +905,11 @@ leave on the ports as 0, in the cycle that carries ``i_evt_reset_done`` or
 cleared at the end of that cycle, unless a ``RING_PROD`` write or a commit
 performed in it sets them again. An ``EGR_RSV`` write is taken only when the reserves
 still fit the pool and the new reserve covers ``o_cfg_active`` and, while
-``o_cfg_pending_valid`` is set, ``o_cfg_pending``.
+``o_cfg_pending_valid`` is set, ``o_cfg_pending``. A ``RATE`` write is taken
+only when it keeps the committed shares within the bound of the interface
+specification. ``jmd_csr`` keeps the sum of ``2 rate + 3`` over the committed
+contexts in a register, so a write is checked against that sum less the
+context's own old term.
 
 Latency budget
 --------------
@@ -949,13 +953,19 @@ refill. The extra 1.5/256 on the committed refill makes up for the wait
 behind a group in progress (see below). A weight of 0 counts as 1 and a
 weight above 16 as 16. Reset and ``i_ctx_flush`` set both buckets to their
 cap and the deficit to 0, and the flush also restarts the block count at 0.
+When ``i_rate`` or ``i_ceil`` of a context changes, its deficit is raised to
+one unit (1 slot, 1 QR cycle) in the next cycle if it is lower, so a context
+whose commitment is removed takes its next credit turn instead of climbing
+back from the floor over many refills.
 
 A pick chooses among the contexts that request, in this order.
 
 1. A context whose ceiling bucket holds less than one whole token is left
    out. A ceiling of 0 means no ceiling.
 2. A context with a nonzero ``i_rate`` and at least one whole token in its
-   committed bucket is served first, round robin among such contexts.
+   committed bucket is served first. Among such contexts the one with the
+   most whole tokens wins, and on a tie the first one after the context
+   served last from this tier.
 3. Otherwise a context with a positive deficit is served, round robin.
 4. If no requester has credit but a backlogged context that cannot go right
    now (its bank is not ready, or its egress space is short) still has some,
@@ -984,8 +994,12 @@ starts after a short wait and ends in a long one would come out up to one
 group short. The extra 1.5/256 adds 24 slots per window, more than the group
 that can be lost, so the context gets at least 1,024 of the 4,096 slots in
 every window and about 25.6% over a long run. Several committed contexts wait
-for one another too. ``test-sched`` runs one and three contexts committed to
-25% against flooding neighbours and checks every window.
+for one another too. In round robin, a large commitment would wait a whole
+round of small ones while its bucket overflows at the cap, so the committed
+tier serves the context owed the most tokens instead. The comparison is a
+tree over the whole tokens, log2(NUM_CTX) levels deep. ``test-sched`` runs
+one and three contexts committed to 25% against flooding neighbours, and all
+16 committed with the rate sum at its bound, and checks every window.
 
 The QR account follows the same rules, but its unit of service is a whole
 job of up to 1023 cycles, charged when ``i_qr_done`` reports its length, and
@@ -1016,11 +1030,29 @@ its egress words for every group length, and at phase 0 the real length only
 selects one. A second pick without that context stands by, so a speculative
 pick that finds no group, no space or a bad length costs no frame.
 
-Two consequences for the neighbours follow. ``o_grp_take``, ``o_rd_valid``,
-``o_rd_tag`` and ``o_egr_rsv`` at a group start depend in the same cycle on
+Two consequences for the neighbours follow. ``o_grp_take``, ``o_rd_valid``
+and ``o_rd_tag`` at a group start depend in the same cycle on
 ``i_grp_valid``, ``i_grp_desc``, ``i_ctx_state`` and ``i_ctx_epoch`` of the
 chosen context, so those must come from registers. A context's head is
 ignored for the three cycles after its take, whatever ``i_grp_valid`` shows.
+
+Egress reservation
+~~~~~~~~~~~~~~~~~~
+
+The reservation leaves from registers. ``o_egr_rsv`` is high for one cycle
+at phase 1, the cycle after the group's start, with ``o_egr_rsv_ctx`` and
+``o_egr_rsv_words`` of that group. ``i_egr_words_avail`` goes only into
+registers, so no path runs from an input of ``jmd_sched`` to the reservation
+outputs or from ``i_egr_words_avail`` to any output. ``jmd_egress`` shows a reservation in
+``o_words_avail`` two cycles after it sees it, which is after the phase 2
+sample of the next frame. We therefore correct that sample for the
+reservation in flight. The reserving context's value is lowered by the
+reserved words, which is exact, and every other context's value by 16 words
+for each page the reservation can take (``ceil(words / 16)``), which is an
+upper bound on the shared pages it removes. The correction only matters when
+a context is short of egress space. A group still starts at most once per
+frame and back-to-back one-vector groups issue in consecutive frames, so the
+issue rate does not change.
 
 A group runs to its end unless its context leaves RUNNING and DRAINING, in
 which case its remaining vectors are dropped at the next frame and the flush
