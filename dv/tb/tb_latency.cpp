@@ -46,3 +46,8 @@ extern "C" void jmd_latency_clear(int ctx, int groups, int global_reset) {
   if (groups > 0) std::printf("info: latency monitor: ctx=%d: open groups discarded at %s: %d\n", ctx,
                               global_reset ? "the global reset" : "the abort", groups);
 }
+
+extern "C" void jmd_latency_issue(int ctx, int group_first) {
+  tb::LatencyLog &log = tb::latency_log();
+  if (log.on_issue) log.on_issue(ctx, group_first != 0);
+}

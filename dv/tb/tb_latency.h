@@ -1,6 +1,7 @@
 // Group latencies reported by the bound monitor dv/tb/tb_latency_monitor.sv
 #pragma once
 #include <cstddef>
+#include <functional>
 #include <vector>
 
 namespace tb {
@@ -19,6 +20,9 @@ struct LatencyLog {
   long measured = 0;
   long aborts = 0;
   long discarded = 0;
+  // Called for every vector as it issues, in the harness cycle that sampled
+  // the issue, with whether the vector opens a group
+  std::function<void(int ctx, bool group_first)> on_issue;
 
   void record() {
     groups.clear();

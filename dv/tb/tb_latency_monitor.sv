@@ -29,6 +29,10 @@ module tb_latency_monitor
     input int groups,
     input int global_reset
   );
+  import "DPI-C" function void jmd_latency_issue(
+    input int ctx,
+    input int group_first
+  );
 
   typedef struct packed {
     longint issue_cycle;
@@ -122,6 +126,7 @@ module tb_latency_monitor
     group_t group;
 
     ctx = tag.ctx;
+    jmd_latency_issue(int'(ctx), int'(tag.grp_first));
     if (tag.grp_first) begin
       if (groups[ctx].size() != 0 && !groups[ctx][$].closed) begin
         $error("latency monitor: ctx=%0d: group issued before the previous group's last vector",

@@ -51,6 +51,7 @@ constexpr uint32_t kEvtDrainDone = 4;
 constexpr uint32_t kEvtCfgErr = 8;
 constexpr uint32_t kEvtCfgBusy = 16;
 constexpr uint32_t kEvtRsvErr = 32;
+constexpr uint32_t kEvtRateErr = 64;
 
 constexpr uint32_t kFaultAxi = 1;
 constexpr uint32_t kFaultDesc = 2;
