@@ -58,6 +58,10 @@ constexpr uint32_t kFaultDesc = 2;
 constexpr uint32_t kFaultRing = 4;
 constexpr uint32_t kFaultLen = 8;
 
+// RATE: sum of 2 COMMIT + 3 over committed contexts, and the least ceiling above COMMIT
+constexpr uint32_t kRateTermSumMax = 512;
+constexpr uint32_t kRateCeilMargin = 2;
+
 enum State { kDisabled = 0, kRunning = 1, kDraining = 2, kResetting = 3, kFaulted = 4 };
 
 constexpr uint32_t kIdValue = 0x4A4D4401;

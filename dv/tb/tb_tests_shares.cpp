@@ -14,15 +14,20 @@ namespace {
 
 using jmd::Mode;
 
-// Limits of the committed shares (interface specification, Shares)
-constexpr int kRateSumMax = 192;
-constexpr int kCeilingMargin = 2;
-constexpr long kRemovedWaitMax = 8192;
-
 constexpr long kWindow = 16384;
 constexpr long kSlotsPerWindow = kWindow / 4;
 
-bool ceiling_allowed(int committed, int ceiling) { return ceiling == 0 || ceiling >= committed + kCeilingMargin; }
+// Committed region: a committed context adds 2 R + 3 to a sum of at most
+// reg::kRateTermSumMax, and its ceiling is 0 or at least R + reg::kRateCeilMargin
+int rate_term(int committed) { return committed > 0 ? 2 * committed + 3 : 0; }
+
+bool ceiling_allowed(int committed, int ceiling) {
+  return committed == 0 || ceiling == 0 || ceiling >= committed + int(reg::kRateCeilMargin);
+}
+
+// Wait from a RATE write of 0 to the context's next group, with the other
+// contexts uncommitted and of total weight other_weights
+long removed_wait_max(int num_ctx, int other_weights) { return 64L * (other_weights + 2 * num_ctx + 2); }
 
 uint32_t rate_word(int committed, int ceiling) { return uint32_t(committed) | uint32_t(ceiling) << 16; }
 
@@ -170,10 +175,10 @@ std::vector<int> all_contexts(const Harness &h) {
 }
 
 // ---------------------------------------------------------------------------
-// A context committed to 25% with weight 1 beside contexts of weight 16 has its
-// RATE set back to 0 right after one of its groups issued. Its next group must
-// issue within the specified wait, counted from the cycle the write takes
-// effect.
+// A context committed to 25% with weight 1 beside uncommitted contexts of
+// weight 16 has its RATE set back to 0 a few slots into one of its groups. Its
+// next group must start within 64 (S + 2 NUM_CTX + 2) cycles of the cycle the
+// write takes effect, S being the weights of the others.
 
 void test_rate_removed(Harness &h) {
   h.start();
@@ -188,7 +193,8 @@ void test_rate_removed(Harness &h) {
   wait_first_blocks(h, ctxs);
 
   const int trials = h.num_ctx == 16 ? 3 : 6;
-  const long give_up = 4 * kRemovedWaitMax + 8192;
+  const long wait_max = removed_wait_max(h.num_ctx, 16 * (h.num_ctx - 1));
+  const long give_up = 4 * wait_max;
   long worst = 0;
   int unserved = 0;
   std::vector<std::string> late;
@@ -224,7 +230,7 @@ void test_rate_removed(Harness &h) {
                   "after a group started, %s",
                   trial, pct(share).c_str(), effect, delay, outcome.c_str());
     std::printf("rate_removed: %s\n", line);
-    if (next < 0 || wait > kRemovedWaitMax) late.push_back(line);
+    if (next < 0 || wait > wait_max) late.push_back(line);
     if (next < 0) unserved++;
     else worst = std::max(worst, wait);
   }
@@ -235,21 +241,24 @@ void test_rate_removed(Harness &h) {
   std::printf("rate_removed: ctx 0 committed to 25%% with weight 1 beside %d contexts of weight 16, RATE set to 0 "
               "%d times: worst wait for its next group %ld cycles over the removals served, %d removals not served within %ld cycles "
               "(bound %ld)\n",
-              h.num_ctx - 1, trials, worst, unserved, give_up, kRemovedWaitMax);
+              h.num_ctx - 1, trials, worst, unserved, give_up, wait_max);
   if (!late.empty())
-    h.env.fail(std::to_string(late.size()) + " removals waited past " + std::to_string(kRemovedWaitMax) +
+    h.env.fail(std::to_string(late.size()) + " removals waited past " + std::to_string(wait_max) +
                " cycles, first " + late.front());
 }
 
 // ---------------------------------------------------------------------------
-// Every context committed, the committed shares adding up to exactly the
+// Every context committed, the committed terms adding up to exactly the
 // limit, in a mix of rates, weights and ceilings. Each context must get its
 // committed share of the slots in every 16,384-cycle window.
 
+// Rates whose terms 2 R + 3 add up to the limit (232 in all for 16 contexts,
+// 250 for 4), moved in pairs so that they differ
 std::vector<int> mixed_rates(int num_ctx) {
-  const int base = kRateSumMax / num_ctx;
+  const int total = (int(reg::kRateTermSumMax) - 3 * num_ctx) / 2;
+  const int base = total / num_ctx;
   std::vector<int> rates(num_ctx, base);
-  for (int c = 0; c < kRateSumMax % num_ctx; c++) rates[c]++;
+  for (int c = 0; c < total % num_ctx; c++) rates[c]++;
   for (int pair = 0; 2 * pair + 1 < num_ctx; pair++) {
     const int shift = (pair % 3) * base / 3;
     rates[2 * pair] += shift;
@@ -263,14 +272,16 @@ void test_iso_committed_all(Harness &h) {
   const std::vector<int> ctxs = all_contexts(h);
   const std::vector<int> rates = mixed_rates(h.num_ctx);
   std::vector<int> weights, ceilings;
-  int sum = 0;
+  int terms = 0, sum = 0;
   for (int c : ctxs) {
     weights.push_back(h.env.uniform(1, 16));
     // Odd contexts run against the lowest ceiling the rule allows
-    ceilings.push_back(c % 2 ? rates[c] + kCeilingMargin : 0);
+    ceilings.push_back(c % 2 ? rates[c] + int(reg::kRateCeilMargin) : 0);
+    terms += rate_term(rates[c]);
     sum += rates[c];
   }
-  if (sum != kRateSumMax) h.env.fail("committed shares add up to " + std::to_string(sum));
+  if (terms != int(reg::kRateTermSumMax))
+    h.env.fail("the committed terms add up to " + std::to_string(terms) + ", not to the limit");
   setup_backlogged(h, ctxs, weights);
   for (int c : ctxs) {
     const uint32_t addr = reg::ctx(c, reg::kRate);
@@ -308,9 +319,9 @@ void test_iso_committed_all(Harness &h) {
     }
     if (w.share < target) short_of.push_back(line);
   }
-  std::printf("committed_all: %d contexts committed to %d/256 in all, vector issues in 16,384-cycle windows every 16 "
-              "cycles from %ld to %ld: worst %.3f of the committed share (ctx %d)\n",
-              h.num_ctx, kRateSumMax, from, to, worst_ratio, worst_ctx);
+  std::printf("committed_all: %d contexts committed to %d/256 in all (terms 2 R + 3 adding up to %d), vector issues "
+              "in 16,384-cycle windows every 16 cycles from %ld to %ld: worst %.3f of the committed share (ctx %d)\n",
+              h.num_ctx, sum, terms, from, to, worst_ratio, worst_ctx);
   if (!short_of.empty())
     h.env.fail(std::to_string(short_of.size()) + " contexts got less than their committed share in a window, first " +
                short_of.front());
@@ -326,16 +337,17 @@ struct RateChecker {
   std::vector<uint32_t> rate;
   std::vector<std::string> wrong;
 
+  // Committed terms of the other contexts
   int others(int ctx) const {
     int sum = 0;
     for (size_t c = 0; c < rate.size(); c++)
-      if (int(c) != ctx) sum += int(rate[c] & 0xFF);
+      if (int(c) != ctx) sum += rate_term(int(rate[c] & 0xFF));
     return sum;
   }
 
   bool allowed(int ctx, uint32_t value) const {
     const int committed = int(value & 0xFF), ceiling = int(value >> 16 & 0xFF);
-    return others(ctx) + committed <= kRateSumMax && ceiling_allowed(committed, ceiling);
+    return others(ctx) + rate_term(committed) <= int(reg::kRateTermSumMax) && ceiling_allowed(committed, ceiling);
   }
 
   void note(const std::string &what) {
@@ -401,20 +413,22 @@ struct RateChecker {
 void test_rate_refused(Harness &h) {
   h.start();
   const int n = h.num_ctx;
+  const int margin = int(reg::kRateCeilMargin);
   RateChecker rc{h, WriteWatch::attach(h), std::vector<uint32_t>(n, 0), {}};
   const uint32_t base = reg::ctx(0, 0);
 
-  // The other contexts take all but 16/256 between them
-  const int room = 16;
-  const int spread = kRateSumMax - room;
-  for (int c = 1; c < n; c++) {
-    const int share = spread / (n - 1) + (c == 1 ? spread % (n - 1) : 0);
-    rc.attempt(c, rate_word(share, 0), true, "filling up to " + std::to_string(spread));
-  }
+  // Every other context committed, all of them DISABLED. With 16 contexts this
+  // is the example of the specification: 15 at 15 leave room for R = 7.
+  const int other_rate = n == 16 ? 15 : 80;
+  for (int c = 1; c < n; c++) rc.attempt(c, rate_word(other_rate, 0), true, "filling the other contexts");
+  const int top = (int(reg::kRateTermSumMax) - rc.others(0) - 3) / 2;
+  if (top < 4) h.env.fail("no room left for context 0");
+  h.info("rate_refused: the other contexts hold " + std::to_string(rc.others(0)) + ", so context 0 may take up to " +
+         std::to_string(top));
 
   // Refused with the event masked, then unmasked, then cleared
   h.regs.write(base + reg::kEventEn, 0);
-  rc.attempt(0, rate_word(room + 1, 0), false, "sum one over the limit, RATE_ERR masked", false);
+  rc.attempt(0, rate_word(top + 1, 0), false, "one over the limit, RATE_ERR masked", false);
   if (h.env.ports().irq) rc.note("o_irq high with RATE_ERR masked");
   h.regs.write(base + reg::kEventEn, 0x1F | reg::kEvtRateErr);
   h.env.run(4);
@@ -443,19 +457,35 @@ void test_rate_refused(Harness &h) {
   h.regs.jitter = true;
 
   // Exactly at the limit, then the ceiling rule
-  rc.attempt(0, rate_word(room, 0), true, "sum exactly at the limit");
-  rc.attempt(0, rate_word(room, room + kCeilingMargin - 1), false, "ceiling one below the rule");
-  rc.attempt(0, rate_word(room, 1), false, "ceiling of 1");
-  rc.attempt(0, rate_word(room, room + kCeilingMargin), true, "lowest ceiling the rule allows");
-  rc.attempt(0, rate_word(room - 4, room + kCeilingMargin), true, "lower committed share, same ceiling");
-  rc.attempt(0, rate_word(room, room + kCeilingMargin - 1), false, "committed share raised past the ceiling rule");
-  rc.attempt(0, rate_word(room, 0), true, "ceiling removed");
-  rc.attempt(1, rc.rate[1] + 1, false, "another context one over the limit");
-  rc.attempt(1, rc.rate[1] - 5, true, "another context lowered");
-  rc.attempt(0, rate_word(room + 6, 0), false, "one over the limit again");
-  rc.attempt(0, rate_word(room + 5, 0), true, "up to the limit again");
-  rc.attempt(0, rate_word(0, 0), true, "commitment removed");
-  rc.check_all("after the idle writes");
+  rc.attempt(0, rate_word(top, 0), true, "exactly at the limit");
+  rc.attempt(0, rate_word(top, top + margin - 1), false, "ceiling one below the rule");
+  rc.attempt(0, rate_word(top, 1), false, "ceiling of 1");
+  rc.attempt(0, rate_word(top, top + margin), true, "lowest ceiling the rule allows");
+  rc.attempt(0, rate_word(top - 2, top + margin), true, "committed share lowered under its ceiling");
+  rc.attempt(0, rate_word(top, top + margin - 1), false, "committed share raised past the ceiling rule");
+  rc.attempt(0, rate_word(top - 1, top), false, "committed share lowered, ceiling one below the rule");
+  rc.attempt(0, rate_word(top, 0), true, "ceiling removed");
+
+  // Moving room between contexts
+  rc.attempt(1, rate_word(other_rate + 1, 0), false, "another context one over the limit");
+  rc.attempt(1, rate_word(other_rate - 3, 0), true, "another context lowered by 3");
+  rc.attempt(0, rate_word(top + 4, 0), false, "one over the limit again");
+  rc.attempt(0, rate_word(top + 3, 0), true, "up to the limit again");
+  rc.attempt(1, rate_word(0, 0), true, "another context's commitment removed");
+  rc.attempt(1, rate_word(0, 1), true, "ceiling of 1 without a commitment");
+
+  // A new commitment costs 2 R + 3, so 3 or 4 units left are too few for R = 1
+  const int free = int(reg::kRateTermSumMax) - rc.others(0) - rate_term(top + 3);
+  const int raise = (free - 3) / 2;
+  rc.attempt(0, rate_word(top + 3 + raise, 0), true, "context 0 up to 3 or 4 below the limit");
+  rc.attempt(1, rate_word(1, 0), false, "a new commitment of 1 with " + std::to_string(free - 2 * raise) + " left");
+  rc.attempt(0, rate_word(top + 2 + raise, 0), true, "context 0 lowered by 1");
+  rc.attempt(1, rate_word(1, 2), false, "a new commitment of 1 with a ceiling of 2");
+  rc.attempt(1, rate_word(1, 3), true, "a new commitment of 1 with a ceiling of 3");
+  rc.check_all("after the writes to DISABLED contexts");
+
+  // A ceiling of 3 would hold context 1 to about 1% of the slots and make the traffic below slow to drain
+  rc.attempt(1, rate_word(1, 0), true, "ceiling removed from the commitment of 1");
 
   // The same while every context runs backlogged traffic
   const std::vector<int> ctxs = all_contexts(h);
@@ -464,13 +494,16 @@ void test_rate_refused(Harness &h) {
   auto feeding = keep_backlogged(h, ctxs);
   wait_first_blocks(h, ctxs);
   const int last = n - 1;
-  rc.attempt(0, rate_word(room + 6, 0), false, "running, one over the limit");
-  rc.attempt(0, rate_word(room + 5, room + 5 + kCeilingMargin - 1), false, "running, ceiling below the rule");
-  rc.attempt(0, rate_word(room + 5, 0), true, "running, exactly at the limit");
-  rc.attempt(last, rc.rate[last] + 1, false, "running, another context one over the limit");
+  const int now0 = int(rc.rate[0] & 0xFF);
+  const int room = (int(reg::kRateTermSumMax) - rc.others(0) - rate_term(now0)) / 2;
+  rc.attempt(0, rate_word(now0 + room + 1, 0), false, "running, one over the limit");
+  rc.attempt(0, rate_word(now0 + room, now0 + room + margin - 1), false, "running, ceiling below the rule");
+  rc.attempt(0, rate_word(now0 + room, 0), true, "running, at the limit");
+  rc.attempt(last, rate_word(other_rate + 1, 0), false, "running, another context one over the limit");
   h.env.run(kWindow / 2);
-  rc.attempt(0, rate_word(room + 5, room + 5 + kCeilingMargin), true, "running, lowest ceiling the rule allows");
-  rc.attempt(last, rate_word(int(rc.rate[last] & 0xFF), 0), true, "running, same share rewritten");
+  rc.attempt(0, rate_word(now0 + room, now0 + room + margin), true, "running, lowest ceiling the rule allows");
+  rc.attempt(last, rate_word(other_rate, 0), true, "running, the same share written again");
+  rc.attempt(last, rate_word(0, 0), true, "running, a commitment removed");
   h.env.run(kWindow / 2);
   *feeding = false;
   h.finish_clean(ctxs);
