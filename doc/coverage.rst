@@ -333,7 +333,9 @@ top-level tests that check its outcome at the ports of ``jmd_top``, against
 the bit-exact model where LLRs are involved. The last column says whether a
 broken feature would fail one of those tests. Every test runs in
 ``make test`` on both builds unless the row says otherwise. The release tests
-(``rel_*``) are in ``dv/tb/tb_tests_release.cpp``.
+(``rel_*``) are in ``dv/tb/tb_tests_release.cpp``, and the tests of the
+committed region (``rate_removed``, ``iso_committed_all``, ``rate_refused``)
+in ``dv/tb/tb_tests_shares.cpp``.
 
 Every run of the harness also checks, whatever the test, that every LLR matches
 the model, that ``TKEEP``, ``TLAST`` and ``TID`` are right, that no block is
@@ -389,6 +391,12 @@ egress reserves and ceiling, ``EGR_RSV``        ``iso_egress_align``, ``iso_egr_
 weighted shares (``WEIGHT``)                    ``rel_weights``, ``iso_fairness``,           yes, 8:4:2:2 and odd lengths only
                                                 ``iso_fairness_odd``                         in ``measure-isolation``
 committed share of slots                        ``rel_committed``, ``iso_committed``         yes
+every context committed, terms ``2 R + 3`` at   ``iso_committed_all``                        yes
+the limit of 512, lowest ceilings allowed
+``RATE`` set back to 0, next group within       ``rate_removed``                             yes
+``64 (S + 2 NUM_CTX + 2)`` cycles
+``RATE`` writes outside the committed region    ``rate_refused``                             yes
+refused, ``EVENT.RATE_ERR``, in every state
 committed share of QR time                      ``iso_qr_share``                             ``measure-isolation`` only
 ceiling share of slots                          ``rel_ceiling``                              yes
 ceiling share of QR time                        none                                         no
@@ -410,7 +418,7 @@ cycle a write takes effect and a read samples   ``regs_timing_clear``, ``regs_ti
 cycle each event is set                         ``rel_event_timing`` (CFG_ERR, CFG_BUSY,     yes
                                                 RSV_ERR, DRAIN_DONE), ``rel_w1c_race``
                                                 (FAULT), ``corner_reset_access``
-                                                (RESET_DONE)
+                                                (RESET_DONE), ``rate_refused`` (RATE_ERR)
 ``POOLS``                                       ``rel_smp_space``, ``iso_egr_rsv``,          yes
                                                 ``iso_egress_align``
 global reset, first cycle after it              ``global_reset``, ``corner_reset_access``    yes
@@ -445,6 +453,16 @@ register, and then check each side of the collision cycle. For example,
 ``rel_statclr_race`` finds the first cycle ``I`` in which a read shows a
 dropped vector in ``STAT_DROP``, and then expects the count to survive a
 STAT_CLR performed in ``I-2`` and to read 0 after one performed in ``I-1``.
+
+The tests of the committed region count slots from the vector issues that
+the latency monitor reports to the harness, so a share is measured where the
+scheduler grants it rather than at the LLR port. ``iso_committed_all`` checks
+the 16,384-cycle windows starting every 16 cycles once every context has left
+two blocks, because the first QR jobs of all contexts are due at once, and
+prints the windows from the first block on without checking them.
+``rate_removed`` counts its wait from the cycle in which the ``RATE`` write
+takes effect, two cycles after its address and data were accepted, to the
+issue of the first vector of the context's next group.
 
 Not tested at the top level: the ceiling share of QR time, a DRAIN that gives
 way to a fault in its cycle or the next, and descriptors read at most two

@@ -152,12 +152,12 @@ std::shared_ptr<bool> keep_backlogged(Harness &h, const std::vector<int> &ctxs) 
   return feeding;
 }
 
-void wait_first_blocks(Harness &h, const std::vector<int> &ctxs) {
+void wait_blocks(Harness &h, const std::vector<int> &ctxs, long blocks) {
   h.env.wait_until([&] {
     for (int c : ctxs)
-      if (h.sb.blocks_done[c] < 1) return false;
+      if (h.sb.blocks_done[c] < blocks) return false;
     return true;
-  }, 200000, "the first block of every context");
+  }, 200000 * blocks, "the first blocks of every context");
 }
 
 // Every vector the scoreboard saw leave was issued once, as the monitor reported
@@ -190,7 +190,7 @@ void test_rate_removed(Harness &h) {
   auto watch = WriteWatch::attach(h);
   const uint32_t rate_addr = reg::ctx(0, reg::kRate);
   auto feeding = keep_backlogged(h, ctxs);
-  wait_first_blocks(h, ctxs);
+  wait_blocks(h, ctxs, 1);
 
   const int trials = h.num_ctx == 16 ? 3 : 6;
   const long wait_max = removed_wait_max(h.num_ctx, 16 * (h.num_ctx - 1));
@@ -290,8 +290,12 @@ void test_iso_committed_all(Harness &h) {
   }
   auto issues = IssueLog::attach(h);
   auto feeding = keep_backlogged(h, ctxs);
-  wait_first_blocks(h, ctxs);
 
+  // The windows start once the first QR jobs of every context, all due at once,
+  // are behind. The windows from the first block on are printed, not checked.
+  wait_blocks(h, ctxs, 1);
+  const long early = h.env.cycle();
+  wait_blocks(h, ctxs, 2);
   const long from = h.env.cycle();
   h.env.run((h.num_ctx == 16 ? 3 : 6) * kWindow + 64);
   const long to = h.env.cycle();
@@ -305,7 +309,10 @@ void test_iso_committed_all(Harness &h) {
   for (int c : ctxs) {
     const WorstWindow w = worst_window(*issues, c, from, to);
     if (w.windows == 0) h.env.fail("no complete 16,384-cycle window in the steady state");
+    const WorstWindow e = worst_window(*issues, c, early, to);
     const double target = rates[c] / 256.0;
+    std::printf("committed_all: ctx %d: worst window from cycle %ld on, not checked: %s from cycle %ld (%.3f of R)\n",
+                c, early, pct(e.share).c_str(), e.from, e.share / target);
     const double overall = double(issues->count(c, from, to)) / (double(to - from) / 4);
     char line[256];
     std::snprintf(line, sizeof line,
@@ -492,7 +499,7 @@ void test_rate_refused(Harness &h) {
   setup_backlogged(h, ctxs, std::vector<int>(n, 1));
   for (int c : ctxs) h.regs.write(reg::ctx(c, reg::kEventEn), 0x1F | reg::kEvtRateErr);
   auto feeding = keep_backlogged(h, ctxs);
-  wait_first_blocks(h, ctxs);
+  wait_blocks(h, ctxs, 1);
   const int last = n - 1;
   const int now0 = int(rc.rate[0] & 0xFF);
   const int room = (int(reg::kRateTermSumMax) - rc.others(0) - rate_term(now0)) / 2;
