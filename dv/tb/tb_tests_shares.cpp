@@ -141,13 +141,13 @@ void setup_backlogged(Harness &h, const std::vector<int> &ctxs, const std::vecto
   }
 }
 
-// Keeps three 128-vector blocks queued for every context while feeding is set
-std::shared_ptr<bool> keep_backlogged(Harness &h, const std::vector<int> &ctxs) {
+// Keeps three blocks queued for every context while feeding is set
+std::shared_ptr<bool> keep_backlogged(Harness &h, const std::vector<int> &ctxs, int length = 128) {
   auto feeding = std::make_shared<bool>(true);
-  h.env.every_cycle([&h, ctxs, feeding] {
+  h.env.every_cycle([&h, ctxs, feeding, length] {
     if (!*feeding) return;
     for (int c : ctxs)
-      while (h.sb.pending(c) < 3) h.send(c, 128, random_channel(h, 5, 20));
+      while (h.sb.pending(c) < 3) h.send(c, length, random_channel(h, 5, 20));
   });
   return feeding;
 }
@@ -207,23 +207,28 @@ void test_rate_removed(Harness &h) {
     h.env.run(2 * kWindow);
     const double share = double(issues->count(0, lived, h.env.cycle())) / (double(h.env.cycle() - lived) / 4);
 
-    // Removal a random number of slots into a group of the context
+    // The write takes effect inside a 16-vector group of the context, so its
+    // next group is picked after the write
     const size_t groups = issues->groups[0].size();
     h.env.wait_until([&] { return issues->groups[0].size() > groups; }, 4 * kWindow,
                      "a group of the committed context");
-    const int delay = h.env.uniform(0, 63);
+    const long started = issues->groups[0].back();
+    const int delay = h.env.uniform(0, 40);
     h.env.run(delay);
     h.regs.wait_idle();
     watch->arm(rate_addr);
     h.regs.write(rate_addr, 0);
     if (watch->accepted < 0) h.env.fail("the RATE write was not seen at the register port");
     const long effect = watch->effect();
+    if (effect - started > 56)
+      h.env.fail("the RATE write took effect " + std::to_string(effect - started) +
+                 " cycles after the group started, past its last vector");
     h.env.wait_until([&] { return issues->group_from(0, effect) >= 0 || h.env.cycle() - effect > give_up; },
                      give_up + 16, "the context's next group");
     const long next = issues->group_from(0, effect);
     const long wait = next - effect;
-    const std::string outcome =
-        next < 0 ? "no group within " + std::to_string(give_up) + " cycles" : "next group after " + std::to_string(wait) + " cycles";
+    const std::string outcome = next < 0 ? "no group within " + std::to_string(give_up) + " cycles"
+                                         : "next group after " + std::to_string(wait) + " cycles";
     char line[256];
     std::snprintf(line, sizeof line,
                   "trial %d: %s of the slots over the two windows before, RATE 0 in effect at cycle %ld, %d cycles "
@@ -239,8 +244,8 @@ void test_rate_removed(Harness &h) {
   check_issue_log(h, *issues, ctxs);
 
   std::printf("rate_removed: ctx 0 committed to 25%% with weight 1 beside %d contexts of weight 16, RATE set to 0 "
-              "%d times: worst wait for its next group %ld cycles over the removals served, %d removals not served within %ld cycles "
-              "(bound %ld)\n",
+              "%d times: worst wait for its next group %ld cycles over the removals served, %d removals not served "
+              "within %ld cycles (bound %ld)\n",
               h.num_ctx - 1, trials, worst, unserved, give_up, wait_max);
   if (!late.empty())
     h.env.fail(std::to_string(late.size()) + " removals waited past " + std::to_string(wait_max) +
@@ -498,7 +503,8 @@ void test_rate_refused(Harness &h) {
   const std::vector<int> ctxs = all_contexts(h);
   setup_backlogged(h, ctxs, std::vector<int>(n, 1));
   for (int c : ctxs) h.regs.write(reg::ctx(c, reg::kEventEn), 0x1F | reg::kEvtRateErr);
-  auto feeding = keep_backlogged(h, ctxs);
+  // Short blocks, because context 1 gets little more than 1/256 of the slots
+  auto feeding = keep_backlogged(h, ctxs, 32);
   wait_blocks(h, ctxs, 1);
   const int last = n - 1;
   const int now0 = int(rc.rate[0] & 0xFF);
