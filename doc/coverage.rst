@@ -394,7 +394,7 @@ committed share of slots                        ``rel_committed``, ``iso_committ
 every context committed, terms ``2 R + 3`` at   ``iso_committed_all``                        yes
 the limit of 512, lowest ceilings allowed
 ``RATE`` set back to 0, next group within       ``rate_removed``                             yes
-``64 (S + 2 NUM_CTX + 2)`` cycles
+``64 (NUM_CTX + 2)`` cycles
 ``RATE`` writes outside the committed region    ``rate_refused``                             yes
 refused, ``EVENT.RATE_ERR``, in every state
 committed share of QR time                      ``iso_qr_share``                             ``measure-isolation`` only

@@ -26,8 +26,8 @@ bool ceiling_allowed(int committed, int ceiling) {
 }
 
 // Wait from a RATE write of 0 to the context's next group, with the other
-// contexts uncommitted and of total weight other_weights
-long removed_wait_max(int num_ctx, int other_weights) { return 64L * (other_weights + 2 * num_ctx + 2); }
+// contexts uncommitted: the group in progress and one group of every other context
+long removed_wait_max(int num_ctx) { return 64L * (num_ctx + 2); }
 
 uint32_t rate_word(int committed, int ceiling) { return uint32_t(committed) | uint32_t(ceiling) << 16; }
 
@@ -177,8 +177,8 @@ std::vector<int> all_contexts(const Harness &h) {
 // ---------------------------------------------------------------------------
 // A context committed to 25% with weight 1 beside uncommitted contexts of
 // weight 16 has its RATE set back to 0 a few slots into one of its groups. Its
-// next group must start within 64 (S + 2 NUM_CTX + 2) cycles of the cycle the
-// write takes effect, S being the weights of the others.
+// next group must start within 64 (NUM_CTX + 2) cycles of the cycle the write
+// takes effect.
 
 void test_rate_removed(Harness &h) {
   h.start();
@@ -193,8 +193,8 @@ void test_rate_removed(Harness &h) {
   wait_blocks(h, ctxs, 1);
 
   const int trials = h.num_ctx == 16 ? 3 : 6;
-  const long wait_max = removed_wait_max(h.num_ctx, 16 * (h.num_ctx - 1));
-  const long give_up = 4 * wait_max;
+  const long wait_max = removed_wait_max(h.num_ctx);
+  const long give_up = 40 * wait_max;
   long worst = 0;
   int unserved = 0;
   std::vector<std::string> late;
