@@ -520,6 +520,14 @@ void test_rate_refused(Harness &h) {
   h.env.run(kWindow / 2);
   *feeding = false;
   h.finish_clean(ctxs);
+  rc.check_all("after the traffic");
+
+  // A single committed context can hold up to 254
+  for (int c = 1; c < n; c++) rc.attempt(c, rate_word(0, 0), true, "commitment removed after the traffic");
+  rc.attempt(0, rate_word(255, 0), false, "255 alone");
+  rc.attempt(0, rate_word(254, 0), true, "254 alone");
+  rc.attempt(0, rate_word(254, 255), false, "254 alone with a ceiling of 255");
+  rc.attempt(0, rate_word(0, 0), true, "commitment removed at the end");
   rc.check_all("at the end");
 
   std::printf("rate_refused: %zu deviations from the RATE write rule\n", rc.wrong.size());
