@@ -258,16 +258,19 @@ void test_rate_removed(Harness &h) {
 // committed share of the slots in every 16,384-cycle window.
 
 // Rates whose terms 2 R + 3 add up to the limit (232 in all for 16 contexts,
-// 250 for 4), moved in pairs so that they differ
+// 250 for 4). Context 0 holds half, and the others differ in pairs.
 std::vector<int> mixed_rates(int num_ctx) {
   const int total = (int(reg::kRateTermSumMax) - 3 * num_ctx) / 2;
-  const int base = total / num_ctx;
-  std::vector<int> rates(num_ctx, base);
-  for (int c = 0; c < total % num_ctx; c++) rates[c]++;
-  for (int pair = 0; 2 * pair + 1 < num_ctx; pair++) {
+  std::vector<int> rates(num_ctx, 0);
+  rates[0] = total / 2;
+  const int rest = total - rates[0];
+  const int others = num_ctx - 1;
+  const int base = rest / others;
+  for (int c = 1; c < num_ctx; c++) rates[c] = base + (c <= rest % others ? 1 : 0);
+  for (int pair = 0; 2 * pair + 2 < num_ctx; pair++) {
     const int shift = (pair % 3) * base / 3;
-    rates[2 * pair] += shift;
-    rates[2 * pair + 1] -= shift;
+    rates[2 * pair + 1] += shift;
+    rates[2 * pair + 2] -= shift;
   }
   return rates;
 }
