@@ -66,7 +66,6 @@ module egress_props
   logic [       PAGES-1:0] held_r;
   logic [       CTX_W-1:0] owner_r       [                 PAGES];
   logic [     ORDER_W-1:0] seq_r         [                 PAGES];
-  logic [     ORDER_W-1:0] new_seq;
   logic [      PAGE_W-1:0] place_page_r  [NUM_CTX * 2 ** ORDER_W];
   logic [             1:0] rsv_gap_r;
 
@@ -170,35 +169,33 @@ module egress_props
     end
   end
 
-  // Shadow map, as for the ingress
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      held_r <= '0;
-    end else begin
-      for (int page = 0; page < PAGES; page++) begin
-        if (flush && held_r[page] && owner_r[page] == flush_ctx) begin
-          held_r[page] <= 1'b0;
-        end
-      end
-      if (free) begin
-        held_r[free_page] <= 1'b0;
-      end
-      if (alloc) begin
-        held_r[alloc_page] <= 1'b1;
-      end
-    end
-  end
-
-  // The page at each place of each chain, so that two pages never share one
-  assign new_seq = u_dut.rsv_valid_r[alloc_ctx] ? seq_r[u_dut.rsv_page_r[alloc_ctx]] + 1'b1 : '0;
-
-  always_ff @(posedge i_clk) begin
-    if (alloc) begin
-      owner_r[alloc_page] <= alloc_ctx;
-      seq_r[alloc_page] <= new_seq;
-      place_page_r[{alloc_ctx, new_seq}] <= alloc_page;
-    end
-  end
+  // Shadow of the pool traffic
+  page_shadow #(
+      .PAGES   (PAGES),
+      .CONTEXTS(NUM_CTX)
+  ) u_shadow (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_alloc      (alloc),
+      .i_alloc_page (alloc_page),
+      .i_alloc_ctx  (alloc_ctx),
+      .i_free       (free),
+      .i_free_page  (free_page),
+      .i_free_ctx   (free_ctx),
+      .i_flush      (flush),
+      .i_flush_ctx  (flush_ctx),
+      .i_chain_valid(u_dut.rsv_valid_r),
+      .i_last_page  (u_dut.rsv_page_r),
+      .i_in_flight  (in_flight),
+      .o_held       (held_r),
+      .o_owner      (owner_r),
+      .o_seq        (seq_r),
+      .o_place_page (place_page_r),
+      .o_mine       (mine),
+      .o_pages      (pages_r),
+      .o_owned_count(owned_count),
+      .o_pages_total(pages_total)
+  );
 
   // A word's last beat is the high one, or the low one of a half word
   always_comb begin
@@ -228,33 +225,6 @@ module egress_props
       end
       if (32'(entry) < 32'(u_dut.u_out.count_r)) begin
         beats_held[beat_ctx[entry]] = beats_held[beat_ctx[entry]] + 1'b1;
-      end
-    end
-    mine = held_r & ~in_flight;
-    pages_total = '0;
-    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-      pages_total = pages_total + 16'(pages_r[ctx]);
-      owned_count[ctx] = '0;
-      for (int page = 0; page < PAGES; page++) begin
-        owned_count[ctx] = owned_count[ctx] + COUNT_W'(held_r[page] && owner_r[page] == CTX_W'(ctx));
-      end
-    end
-  end
-
-  // Pages each context holds
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-        pages_r[ctx] <= '0;
-      end
-    end else begin
-      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-        if (flush && flush_ctx == CTX_W'(ctx)) begin
-          pages_r[ctx] <= '0;
-        end else begin
-          pages_r[ctx] <= pages_r[ctx] + COUNT_W'(alloc && alloc_ctx == CTX_W'(ctx)) -
-              COUNT_W'(free && free_ctx == CTX_W'(ctx));
-        end
       end
     end
   end

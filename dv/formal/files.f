@@ -22,6 +22,7 @@ dv/formal/merge_sva.sv
 dv/formal/axi_sva.sv
 dv/formal/ingress_sva.sv
 dv/formal/egress_sva.sv
+dv/formal/page_shadow.sv
 dv/formal/ingress_props.sv
 dv/formal/egress_props.sv
 dv/formal/tb_formal_reset.sv
