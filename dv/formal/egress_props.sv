@@ -151,14 +151,16 @@ module egress_props
   end
 
   // Users of the unit
-  // The scheduler reserves at most every four cycles, at least one word and
-  // never more than o_words_avail shows. The packer is cut from the proof,
-  // so its words come in any order and with any metadata, but only where the
-  // writer of their context has an allocated slot (the unit's own
-  // a_write_reserved), because a group's words arrive only after its
-  // reservation took their pages. The chain task also assumes that the
-  // pool has a page whenever one is taken (a_alloc_ready in simulation),
-  // which is not proved here.
+  // m_reserve_spacing: jmd_sched reserves at most once every four cycles.
+  // m_reserve_fits: a reservation is for at least one word and never for
+  // more than o_words_avail shows.
+  // m_write_reserved: the packer is cut, so its words come in any order and
+  // with any metadata, but a group's words arrive only after its
+  // reservation took their pages, so a word is written only where the
+  // writer of its context has an allocated slot (a_write_reserved).
+  // m_alloc_offered is no rule of the users. It stands for the space
+  // accounting, which should leave a page in the pool whenever one is taken
+  // (a_alloc_ready in simulation) and is not proved here.
   always_comb begin
     if (i_rst_n) begin
       m_reserve_spacing : assume (!i_rsv || rsv_gap_r == 2'd3);
@@ -291,6 +293,10 @@ module egress_props
           h_order :
           assert (!live || !reading || (written <= length[ctx] &&
             (u_dut.wr_slot_r[ctx] != PAGE_END || u_dut.wr_page_r[ctx] == u_dut.rsv_page_r[ctx])));
+          h_slots :
+          assert (u_dut.rd_slot_r[ctx] <= PAGE_END && u_dut.wr_slot_r[ctx] <= PAGE_END &&
+            (!live || !reading || WORDS_W'(written) * WORDS_W'(EGR_PAGE_WORDS) +
+             WORDS_W'(u_dut.wr_slot_r[ctx]) >= WORDS_W'(u_dut.rd_slot_r[ctx])));
           h_ready :
           assert (!live || !reading || u_dut.ready_r[ctx] ==
             WORDS_W'(written) * WORDS_W'(EGR_PAGE_WORDS) + WORDS_W'(u_dut.wr_slot_r[ctx]) -

@@ -11,7 +11,7 @@ FORMAL_PROOFS := \
 	bank-stores3 \
 	merge-n2_keep4 merge-n4_keep4 merge-n4_keep8 merge-n8_keep8 merge-n8_keep16 merge-n16_keep16 \
 	axi-ctx4 \
-	ingress-rules egress-rules
+	ingress-rules egress-rules ingress-chain egress-chain
 
 # Every sby file sets its own timeout, and this one catches a hung tool
 FORMAL_TIMEOUT := 660
@@ -39,10 +39,8 @@ formal: $(FORMAL_PROOFS:%=formal-%) formal-sva
 		printf '%-20s %-7s %-16s %-30s %s\n' $$proof $$status "$$engine" "$$bound" $$seconds; \
 	done | tee -a $(FORMAL_OUT)/summary.txt
 
-# The ownership proofs of the page users take far longer than the tasks
-# above, so they run only under their own target and are not in the summary
+# The ownership proofs of the page users, which take the longest
 FORMAL_CHAIN_PROOFS := ingress-chain egress-chain
-$(FORMAL_CHAIN_PROOFS:%=formal-%): FORMAL_TIMEOUT := 3660
 
 formal-chain: $(FORMAL_CHAIN_PROOFS:%=formal-%)
 

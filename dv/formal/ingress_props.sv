@@ -159,13 +159,16 @@ module ingress_props
   end
 
   // Users of the unit
-  // The scheduler reads at most every four cycles and only vectors that were
-  // stored and not read since the context's last flush, which is weaker than
-  // reading only vectors of taken groups. A context is enabled only from
-  // DISABLED, which jmd_ctx enters once the busy flags have fallen, and never
-  // in the cycle of its flush. The chain task also assumes that the pool has
-  // a page whenever one is taken, which the credit accounting should ensure
-  // (a_alloc_ready in simulation) but which is not proved here.
+  // m_read_spacing: jmd_sched spaces reads at least four cycles apart.
+  // m_read_stored: jmd_sched reads only vectors of groups it has taken, and
+  // we assume the weaker rule that it reads only vectors stored and not yet
+  // read since the context's last flush.
+  // m_enable_idle: jmd_ctx enables a context only from DISABLED, which it
+  // enters once the busy flags have fallen, and never in the cycle of its
+  // flush.
+  // m_alloc_offered is no rule of the users. It stands for the credit
+  // accounting, which should leave a page in the pool whenever one is taken
+  // (a_alloc_ready in simulation) and is not proved here.
   always_comb begin
     if (i_rst_n) begin
       m_read_spacing : assume (!i_rd_valid || read_gap_r == 2'd3);
@@ -258,9 +261,10 @@ module ingress_props
       end
     end
 
-    // The chain task cuts the receiver and the credit unit, and takes as
-    // given what this task proves of them: a context waiting for its pool
-    // flush has no credit and no stored vector on its way.
+    // m_waiting_quiet is no rule of the users either. The chain task cuts the
+    // receiver and the credit unit and takes as given what h_waiting_quiet
+    // proves of them in the rules task, at the reduced build's sizes: a
+    // context waiting for its pool flush has no stored vector on its way.
     if (CHAIN) begin : g_quiet
       always_comb begin
         if (i_rst_n) begin
