@@ -10,9 +10,9 @@ The channel-state bank must take only legal transitions and keep its release
 flags right, the bitonic merge of ``jmd_bmrg`` must return a sorted list
 drawn from its inputs, and the AXI read master must never reuse an ID that is
 still outstanding. We prove each of them with SymbiYosys at small parameters,
-the page ownership of the two users only in part (see Page users), and check
-the same properties as concurrent SVA in a Verilator testbench with random
-stimulus.
+the page ownership of the two users at 2 contexts and 8 pages (see Page
+users), and check the same properties as concurrent SVA in a Verilator
+testbench with random stimulus.
 
 Every proof wraps its unit in a harness module named after its file
 (``fifo_props`` in ``dv/formal/fifo_props.sv`` and so on) whose inputs are
@@ -34,11 +34,11 @@ table that the target prints at the end, and ``sva-legal/`` and
 ``sva-stray/`` for the two Verilator builds. A task passes only when
 SymbiYosys returns 0 and its ``status`` file reads PASS, so FAIL, ERROR,
 UNKNOWN, TIMEOUT or a missing status stops the build. Each task has a limit of
-600 s inside SymbiYosys and 660 s around it. A single task runs as
+600 s inside SymbiYosys and 660 s around it, except the two chain tasks of the
+page users, which have 1,200 s and 1,260 s. A single task runs as
 ``make formal-<file>-<task>``, for example ``make formal-pool-pages8``, and
-the testbench alone as ``make formal-sva``. The two ownership proofs of the
-page users take far longer than the rest, so they run only under
-``make formal-chain`` with a limit of 3,600 s each (see Page users).
+the testbench alone as ``make formal-sva``. ``make formal-chain`` runs just
+the two ownership proofs of the page users, which take the longest.
 
 Proofs
 ------
@@ -48,36 +48,39 @@ invariant. The ``smtbmc`` tasks use k-induction at the depth given, which
 also covers every later cycle. No task runs in bounded mode, and a task that
 ends undecided fails ``make formal``. The times are wall-clock seconds as
 ``make formal`` printed them in its summary, from one run with ``JOBS=2`` on
-the shared build machine while other jobs kept it busy. The whole target took
-120 s there, the two Verilator builds of the SVA testbench included.
+the shared 8-core build machine while other jobs kept its load average
+between 15 and 20. The whole target took 683 s there, the two Verilator builds
+of the SVA testbench included. The two chain tasks ran side by side at the end
+and used 222 s (ingress) and 188 s (egress) of process time. An earlier run of
+``make formal-ingress-chain`` at a load average of about 22 stopped at TIMEOUT
+after 600 s, which is why the chain tasks have a limit of 1,200 s.
 
 ================== ================= ================================ =============== ================== ====== =======
 task               unit              sizes                            engine          depth              result seconds
 ================== ================= ================================ =============== ================== ====== =======
-fifo-flops         jmd_fifo          DEPTH 4, WIDTH 8 (flops)         abc pdr         unbounded          proved 4
-fifo-ram           jmd_fifo          DEPTH 4, WIDTH 1025 (RAM)        smtbmc bitwuzla unbounded, k = 1   proved 55
-arb-n4             jmd_rr_arb        N 4                              abc pdr         unbounded          proved 0
-arb-n3             jmd_rr_arb        N 3                              abc pdr         unbounded          proved 0
-pool-pages8        jmd_page_pool     8 pages, 4 owners, 1 free port   smtbmc bitwuzla unbounded, k = 1   proved 42
-pool-pages4_ports2 jmd_page_pool     4 pages, 2 owners, 2 free ports  smtbmc yices    unbounded, k = 1   proved 8
-bank-stores3       jmd_chst_bank     3 stores                         abc pdr         unbounded          proved 0
-merge-n2_keep4     jmd_bitonic_merge N 2, KEEP 4, no register         smtbmc yices    unbounded, k = 4   proved 0
-merge-n4_keep4     jmd_bitonic_merge N 4, KEEP 4, one register        smtbmc yices    unbounded, k = 4   proved 1
-merge-n4_keep8     jmd_bitonic_merge N 4, KEEP 8, two registers       smtbmc yices    unbounded, k = 4   proved 2
-merge-n8_keep8     jmd_bitonic_merge N 8, KEEP 8, two registers       smtbmc yices    unbounded, k = 4   proved 1
-merge-n8_keep16    jmd_bitonic_merge N 8, KEEP 16, one register       smtbmc yices    unbounded, k = 4   proved 4
-merge-n16_keep16   jmd_bitonic_merge N 16, KEEP 16, two registers     smtbmc yices    unbounded, k = 4   proved 18
-axi-ctx4           jmd_axi_rd        reduced build (4 contexts), 8    smtbmc bitwuzla unbounded, k = 1   proved 7
+fifo-flops         jmd_fifo          DEPTH 4, WIDTH 8 (flops)         abc pdr         unbounded          proved 19
+fifo-ram           jmd_fifo          DEPTH 4, WIDTH 1025 (RAM)        smtbmc bitwuzla unbounded, k = 1   proved 156
+arb-n4             jmd_rr_arb        N 4                              abc pdr         unbounded          proved 2
+arb-n3             jmd_rr_arb        N 3                              abc pdr         unbounded          proved 1
+pool-pages8        jmd_page_pool     8 pages, 4 owners, 1 free port   smtbmc bitwuzla unbounded, k = 1   proved 121
+pool-pages4_ports2 jmd_page_pool     4 pages, 2 owners, 2 free ports  smtbmc yices    unbounded, k = 1   proved 24
+bank-stores3       jmd_chst_bank     3 stores                         abc pdr         unbounded          proved 1
+merge-n2_keep4     jmd_bitonic_merge N 2, KEEP 4, no register         smtbmc yices    unbounded, k = 4   proved 1
+merge-n4_keep4     jmd_bitonic_merge N 4, KEEP 4, one register        smtbmc yices    unbounded, k = 4   proved 3
+merge-n4_keep8     jmd_bitonic_merge N 4, KEEP 8, two registers       smtbmc yices    unbounded, k = 4   proved 5
+merge-n8_keep8     jmd_bitonic_merge N 8, KEEP 8, two registers       smtbmc yices    unbounded, k = 4   proved 3
+merge-n8_keep16    jmd_bitonic_merge N 8, KEEP 16, one register       smtbmc yices    unbounded, k = 4   proved 10
+merge-n16_keep16   jmd_bitonic_merge N 16, KEEP 16, two registers     smtbmc yices    unbounded, k = 4   proved 53
+axi-ctx4           jmd_axi_rd        reduced build (4 contexts), 8    smtbmc bitwuzla unbounded, k = 1   proved 19
                                      trackers, 2-bit tag
-ingress-rules      jmd_ingress       reduced build (4 contexts, 32    smtbmc yices    unbounded, k = 1   proved 1
+ingress-rules      jmd_ingress       reduced build (4 contexts, 32    smtbmc yices    unbounded, k = 1   proved 5
                                      pages)
-egress-rules       jmd_egress        reduced build (4 contexts, 64    smtbmc bitwuzla unbounded, k = 1   proved 3
+egress-rules       jmd_egress        reduced build (4 contexts, 64    smtbmc bitwuzla unbounded, k = 1   proved 10
                                      pages), packer cut
+ingress-chain      jmd_ingress       2 contexts, 8 pages (4 shared),  smtbmc bitwuzla unbounded, k = 1   proved 413
+                                     receiver and credit unit cut
+egress-chain       jmd_egress        2 contexts, 8 pages, packer cut  smtbmc bitwuzla unbounded, k = 1   proved 344
 ================== ================= ================================ =============== ================== ====== =======
-
-The two page-user rows come from a later run of ``make formal`` with
-``JOBS=2`` on the same machine, which took about 270 s in all. The other rows
-were not updated from that run.
 
 WIDTH 1025 is the narrowest word that makes a 4-deep ``jmd_fifo`` use its RAM
 and output buffer. The merges cover every size that ``jmd_bmrg`` builds: in
@@ -193,8 +196,10 @@ the counts in simulation.
 Page users
 ----------
 
-The harnesses of ``jmd_ingress`` and ``jmd_egress`` keep a shadow map of the
-pages each unit holds, taken from the unit's own pool requests: a bit per
+The harnesses of ``jmd_ingress`` and ``jmd_egress`` share one shadow module,
+``page_shadow``, with the page and context counts as parameters. It keeps a
+map of the pages each unit holds, taken from the unit's own pool requests
+that the harness passes in: a bit per
 page, set by an allocation and cleared by a free or by the pool flush of the
 page's owner, and the owner that took it. A free of a clear bit, of another
 context's page or of the same page twice fails ``p_free_held`` or
@@ -224,24 +229,44 @@ beat that releases it.
 Each unit has two tasks. The rules task proves ``p_free_not_flushed`` and
 ``p_flush_no_alloc`` with the few invariants they need (no store, read or free
 of an ingress context that waits for its pool flush, and the egress beats in
-flight per context), and finishes in seconds. The chain task is written to
-prove every property of the table. In the ingress chain task the receiver and
-the credit unit are cut, and the fact that the rules task proves about them
-(no credit and no stored vector of a context that waits for its pool flush)
-is assumed instead. In the egress tasks the packer and the LLR data from the
-word RAM are cut, so words arrive for any context with any metadata.
+flight per context), at the reduced build's sizes, and finishes in seconds.
+The chain task proves every property of the table. In the ingress chain task
+the receiver and the credit unit are cut, and the fact that the rules task
+proves about them (no stored vector of a context that waits for its pool
+flush) is assumed instead. In the egress tasks the packer and the LLR data
+from the word RAM are cut, so words arrive for any context with any metadata.
 
-The chain tasks have 192 (ingress) and 337 (egress) assertions and run under
-``make formal-chain``. Neither has finished. Run as that target runs them, on
-the shared build machine where each solver got about a quarter of a core,
-both stopped at TIMEOUT after 3,600 s in the induction step. Earlier forms of
-the same invariants, with page pairs or per-context page counts in place of
-the page at each place, ran for up to 3,600 s without an answer either. Both
-tasks are therefore undecided, and the properties marked as chain tasks in
-the table are not proved. They
-are checked in simulation only, where the SVA benches run them together with
-every immediate assertion of the two harnesses, the chain invariants
-included, and no run has failed.
+The chain tasks run at 2 contexts and 8 pages. The two units have no
+parameters of their own and take every size from ``jmd_pkg``, so the chain
+task reads a copy of the package in which ``dv/formal/chain_sizes.sed`` has
+changed four lines of the reduced build: ``NUM_CTX`` 2, ``SMP_WORDS`` 128
+(8 sample pages), ``SMP_RSV_PAGES`` 2 and ``EGR_WORDS`` 128 (8 egress pages).
+The task stops with an error unless all four lines changed. Pages keep their
+16 words. With the sample reserve of 4 pages of the specification, 2 contexts
+would take all 8 pages, so the copy sets 2 reserve pages and leaves 4 shared.
+The credit unit is the only user of that value, and it is cut from the
+ingress chain task. The egress reserves and ceilings are inputs of the unit,
+so the egress proof covers every split of the 8 pages into reserve and shared
+pages. These sizes are far below those of both builds (4 contexts with 32 and
+64 pages in the reduced build), and we have no proof at those sizes.
+
+Both chain tasks map the small memories of the unit and the harness (links,
+owners, places, the egress metadata RAM) to flops, which is how the
+simulators see them too, and close by k-induction of depth 1 with bitwuzla.
+With the memories left as SMT arrays the egress induction fails at once on
+``h_head_meta``, with a trace whose metadata memory does not match the state
+that the step assumed. We have not found out why. The flop form passes.
+
+The egress chain needed one invariant more than the harness had,
+``h_slots``: the read and write slots stay within their page, and a reader
+never passes its writer. Without it the induction started from a reader
+ahead of its writer in the same page, with a word count that had wrapped
+around.
+
+At these sizes the chain tasks have 66 (ingress) and 86 (egress) assertions.
+An earlier form of the same tasks at the reduced build's sizes, with 192 and
+337 assertions and without ``h_slots``, stopped at TIMEOUT after 3,600 s
+under ``make formal-chain``.
 
 Assumptions
 -----------
@@ -269,15 +294,21 @@ jmd_egress        the packer writes a word only where the writer of its context 
                   (a group's pages are taken at its reservation, long before its words arrive)
 jmd_ingress,      a page is taken only while the pool offers one (chain tasks only)
 jmd_egress
+jmd_ingress       the receiver sends no stored vector of a context that waits for its pool flush
+                  (chain task only, proved by the rules task)
 ================= ===================================================================================
 
-These are the rules the units' users keep, as the pool's and the merge's own
-comments and assertions state them. The rules tasks prove that ``jmd_ingress``
-and ``jmd_egress`` keep the second pool rule. The first, that a page is taken
-only while one is offered, is assumed by the chain tasks and not proved. It
-rests on the credit and space accounting of the two units, which their own
-assertions (``a_alloc_ready``, ``a_pool_covers_shared`` and
-``a_pool_covers_entitlement``) check only in simulation. In the AXI proof
+The first rows are the rules the units' users keep, as the interface
+specification, the pool's and the merge's own comments and assertions state
+them. The rules tasks prove that ``jmd_ingress`` and ``jmd_egress`` keep the
+second pool rule. The last two rows are not rules of any user but facts of
+the units themselves, which the chain tasks assume. That a page is taken only
+while one is offered is not proved. It rests on the credit and space
+accounting of the two units, which their own assertions (``a_alloc_ready``,
+``a_pool_covers_shared`` and ``a_pool_covers_entitlement``) check only in
+simulation. That the ingress receiver is quiet for a context that waits for
+its pool flush is proved by the rules task, but at the reduced build's sizes
+and not at those of the chain task. In the AXI proof
 every request field, the limits, QUIESCE, the flushes, ``ARREADY`` and the
 order and interleaving of read data are free.
 
@@ -285,8 +316,8 @@ The pool's frees are not constrained. Its users must free only pages they
 hold, must not free a page in the cycle its owner is flushed, and must not
 name one page on two ports at once, and the pool's own ``a_free_held`` and
 ``a_free_not_flushed`` check the first two in the ingress and egress tests.
-The rules tasks prove the second for both users, and the chain tasks are
-written to prove the first (see Page users). The pool proof itself does not
+The rules tasks prove the second for both users, and the chain tasks prove
+the first at 2 contexts and 8 pages (see Page users). The pool proof itself does not
 rely on them. Instead it says what the pool does when they are broken, which
 is what a designer needs to judge the damage of such a bug. We call a free
 stray when its page is not held, is returned by the flush of the same cycle or
@@ -406,11 +437,12 @@ Known limits
   8 pages and 4 owners the same proof did not finish within 280 s. Both users
   build the pool with one free port, which is proved at 8 pages.
 * For ``jmd_ingress`` and ``jmd_egress`` the pool rules on flushes are
-  proved. That they free only pages they hold, never twice, and leak none is
-  not proved, because the chain tasks that state it are undecided (see Page
-  users), so it is checked in simulation only. The chain tasks also assume that the
-  pool has a page whenever one is taken, which is not proved either. The pool
-  proof shows what a stray free would do (see Assumptions).
+  proved at the reduced build's sizes. That they free only pages they hold,
+  never twice, and leak none is proved at 2 contexts and 8 pages only, with
+  the memories mapped to flops (see Page users). At the sizes of both builds
+  it is checked in simulation only. The chain tasks also assume that the pool
+  has a page whenever one is taken, which is not proved. The pool proof shows
+  what a stray free would do (see Assumptions).
 * The drop and error marking of the AXI master (``o_beat_drop``,
   ``o_beat_error``) and its 4 KB rule are not among the properties.
 * ``jmd_bmrg`` is covered through its merge network only. Its tree, frame

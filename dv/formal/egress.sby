@@ -6,7 +6,7 @@ chain
 mode prove
 depth 1
 rules: timeout 600
-chain: timeout 600
+chain: timeout 1200
 
 [engines]
 smtbmc bitwuzla

@@ -39,8 +39,10 @@ formal: $(FORMAL_PROOFS:%=formal-%) formal-sva
 		printf '%-20s %-7s %-16s %-30s %s\n' $$proof $$status "$$engine" "$$bound" $$seconds; \
 	done | tee -a $(FORMAL_OUT)/summary.txt
 
-# The ownership proofs of the page users, which take the longest
+# The ownership proofs of the page users take minutes of solver time, and
+# much longer on a busy machine, so their sby limit is 1,200 s
 FORMAL_CHAIN_PROOFS := ingress-chain egress-chain
+$(FORMAL_CHAIN_PROOFS:%=formal-%): FORMAL_TIMEOUT := 1260
 
 formal-chain: $(FORMAL_CHAIN_PROOFS:%=formal-%)
 
