@@ -198,10 +198,10 @@ Page users
 
 The harnesses of ``jmd_ingress`` and ``jmd_egress`` share one shadow module,
 ``page_shadow``, with the page and context counts as parameters. It keeps a
-map of the pages each unit holds, taken from the unit's own pool requests
-that the harness passes in: a bit per
-page, set by an allocation and cleared by a free or by the pool flush of the
-page's owner, and the owner that took it. A free of a clear bit, of another
+map of the pages each unit holds, taken from the unit's own pool requests,
+which the harness passes in: a bit per page, set by an allocation and cleared
+by a free or by the pool flush of the page's owner, and the owner that took
+it. A free of a clear bit, of another
 context's page or of the same page twice fails ``p_free_held`` or
 ``p_free_owner``. Each held page also records its place in its context's
 chain, counted from the page the context took when its chain was last empty,

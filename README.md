@@ -128,7 +128,7 @@ vector completions), the test says so in its output.
 | fixed-point SER gap at SER 1e-2, 8 x 16, 64QAM, K 16, i.i.d. Rayleigh | 0.2 dB | 0.001 dB | `accuracy` |
 | the same on the coupled-beam channel of `doc/model.rst` | 0.2 dB | 0.001 dB | `accuracy` |
 | RTL line and branch coverage, top-level tests, and the test plan's cover points | 90%, every point | 98.90% lines, 98.98% branches, 9 of 9 points and 63 of 63 mode bins | `coverage` |
-| proofs at small sizes | every proof decided | 16 proofs, all unbounded (PDR or k-induction), see `doc/formal.rst` | `formal` |
+| proofs at small sizes | every proof decided | 18 proofs, all unbounded (PDR or k-induction), see `doc/formal.rst` | `formal` |
 | deliberate one-line RTL faults of `dv/mutants/mutants.tsv` | 30 rows, each killed or shown equivalent, at most two waived | 30 rows: 26 killed (9 by an RTL assertion, 17 by a testbench check), M24 and M28 equivalent, M18 and M30 waived | `mutants` |
 | full build, every unit synthesized alone, slow corner, 400 MHz | no negative setup slack | no unit negative, worst +493.4 ps (`jmd_sqrd`), see the synthesis table | `synth` |
 | reduced build laid out part by part, 400 MHz, WC and BC | every net routed, no DRC, no negative setup or hold slack | met by the 14 parts of the layout table, worst WC setup +386.6 ps (`jmd_bmrg`); the other parts not laid out on this tree (see known issues) | `pnr` |
@@ -301,9 +301,9 @@ feature, with its reason.
   `jmd_ingress` and `jmd_egress` are proved never to free a page of a context
   in the cycle its pages are flushed, nor to allocate to it then. That they
   never free a page they do not hold, never free one twice and leak none is
-  written as a proof (`make formal-chain`) but was undecided after 3,600 s,
-  so it is checked only by simulation assertions, and the chain proofs assume
-  that a page is taken only while the pool offers one.
+  proved at 2 contexts and 8 pages only, and checked at the build sizes by
+  simulation assertions. These chain proofs assume that a page is taken only
+  while the pool offers one, which is not proved.
 - Mutants M24 and M28 are shown equivalent by a SymbiYosys proof and a Yosys
   netlist comparison, not by eqy, which did not finish on these modules.
   M18 and M30 are waived because their saturation bounds are never reached.
