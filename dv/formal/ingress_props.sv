@@ -66,7 +66,6 @@ module ingress_props
   logic      [     PAGES-1:0] held_r;
   logic      [     CTX_W-1:0] owner_r       [                 PAGES];
   logic      [   ORDER_W-1:0] seq_r         [                 PAGES];
-  logic      [   ORDER_W-1:0] new_seq;
   logic      [    PAGE_W-1:0] place_page_r  [NUM_CTX * 2 ** ORDER_W];
   logic      [     PAGES-1:0] in_flight;
   logic      [   COUNT_W-1:0] pages_r       [               NUM_CTX];
@@ -160,13 +159,16 @@ module ingress_props
   end
 
   // Users of the unit
-  // The scheduler reads at most every four cycles and only vectors that were
-  // stored and not read since the context's last flush, which is weaker than
-  // reading only vectors of taken groups. A context is enabled only from
-  // DISABLED, which jmd_ctx enters once the busy flags have fallen, and never
-  // in the cycle of its flush. The chain task also assumes that the pool has
-  // a page whenever one is taken, which the credit accounting should ensure
-  // (a_alloc_ready in simulation) but which is not proved here.
+  // m_read_spacing: jmd_sched spaces reads at least four cycles apart.
+  // m_read_stored: jmd_sched reads only vectors of groups it has taken, and
+  // we assume the weaker rule that it reads only vectors stored and not yet
+  // read since the context's last flush.
+  // m_enable_idle: jmd_ctx enables a context only from DISABLED, which it
+  // enters once the busy flags have fallen, and never in the cycle of its
+  // flush.
+  // m_alloc_offered is no rule of the users. It stands for the credit
+  // accounting, which should leave a page in the pool whenever one is taken
+  // (a_alloc_ready in simulation) and is not proved here.
   always_comb begin
     if (i_rst_n) begin
       m_read_spacing : assume (!i_rd_valid || read_gap_r == 2'd3);
@@ -183,39 +185,35 @@ module ingress_props
     end
   end
 
-  // Shadow map. A page is set at its allocation and cleared by its free or
-  // by the pool flush of its owner. Each page also records its place in the
-  // owner's chain, counted from the first page of the chain.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      held_r <= '0;
-    end else begin
-      for (int page = 0; page < PAGES; page++) begin
-        if (flush && held_r[page] && owner_r[page] == flush_ctx) begin
-          held_r[page] <= 1'b0;
-        end
-      end
-      if (free) begin
-        held_r[free_page] <= 1'b0;
-      end
-      if (alloc) begin
-        held_r[alloc_page] <= 1'b1;
-      end
-    end
-  end
+  // Shadow of the pool traffic
+  page_shadow #(
+      .PAGES   (PAGES),
+      .CONTEXTS(NUM_CTX)
+  ) u_shadow (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_alloc      (alloc),
+      .i_alloc_page (alloc_page),
+      .i_alloc_ctx  (alloc_ctx),
+      .i_free       (free),
+      .i_free_page  (free_page),
+      .i_free_ctx   (free_ctx),
+      .i_flush      (flush),
+      .i_flush_ctx  (flush_ctx),
+      .i_chain_valid(u_dut.wr_valid_r),
+      .i_last_page  (u_dut.wr_page_r),
+      .i_in_flight  (in_flight),
+      .o_held       (held_r),
+      .o_owner      (owner_r),
+      .o_seq        (seq_r),
+      .o_place_page (place_page_r),
+      .o_mine       (mine),
+      .o_pages      (pages_r),
+      .o_owned_count(owned_count),
+      .o_pages_total(pages_total)
+  );
 
-  // The page at each place of each chain, so that two pages never share one
-  assign new_seq = u_dut.wr_valid_r[alloc_ctx] ? seq_r[u_dut.wr_page_r[alloc_ctx]] + 1'b1 : '0;
-
-  always_ff @(posedge i_clk) begin
-    if (alloc) begin
-      owner_r[alloc_page] <= alloc_ctx;
-      seq_r[alloc_page] <= new_seq;
-      place_page_r[{alloc_ctx, new_seq}] <= alloc_page;
-    end
-  end
-
-  // Pages whose free is in the delay line, and the others held
+  // Pages whose free is in the delay line
   always_comb begin
     in_flight = '0;
     free_pending = '0;
@@ -223,33 +221,6 @@ module ingress_props
       if (u_dut.free_valid_r[stage]) begin
         in_flight[u_dut.free_page_r[stage]]   = 1'b1;
         free_pending[u_dut.free_ctx_r[stage]] = 1'b1;
-      end
-    end
-    mine = held_r & ~in_flight;
-    pages_total = '0;
-    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-      pages_total = pages_total + 16'(pages_r[ctx]);
-      owned_count[ctx] = '0;
-      for (int page = 0; page < PAGES; page++) begin
-        owned_count[ctx] = owned_count[ctx] + COUNT_W'(held_r[page] && owner_r[page] == CTX_W'(ctx));
-      end
-    end
-  end
-
-  // Pages each context holds
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-        pages_r[ctx] <= '0;
-      end
-    end else begin
-      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-        if (flush && flush_ctx == CTX_W'(ctx)) begin
-          pages_r[ctx] <= '0;
-        end else begin
-          pages_r[ctx] <= pages_r[ctx] + COUNT_W'(alloc && alloc_ctx == CTX_W'(ctx)) -
-              COUNT_W'(free && free_ctx == CTX_W'(ctx));
-        end
       end
     end
   end
@@ -290,9 +261,10 @@ module ingress_props
       end
     end
 
-    // The chain task cuts the receiver and the credit unit, and takes as
-    // given what this task proves of them: a context waiting for its pool
-    // flush has no credit and no stored vector on its way.
+    // m_waiting_quiet is no rule of the users either. The chain task cuts the
+    // receiver and the credit unit and takes as given what h_waiting_quiet
+    // proves of them in the rules task, at the reduced build's sizes: a
+    // context waiting for its pool flush has no stored vector on its way.
     if (CHAIN) begin : g_quiet
       always_comb begin
         if (i_rst_n) begin
