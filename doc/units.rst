@@ -590,10 +590,10 @@ jmd_egress
 
    input  logic                  i_valid,
    input  soft_vec_t             i_vec,
-   output logic [5:0]            o_words_avail [NUM_CTX],
+   output logic [EGR_AVAIL_W-1:0] o_words_avail [NUM_CTX],
    input  logic                  i_rsv,
    input  logic [CTX_W-1:0]      i_rsv_ctx,
-   input  logic [4:0]            i_rsv_words,
+   input  logic [EGR_GRP_W-1:0]  i_rsv_words,
    output logic                  o_llr_tvalid,
    input  logic                  i_llr_tready,
    output logic [LLR_DATA_W-1:0] o_llr_tdata,
@@ -605,8 +605,8 @@ jmd_egress
    input  logic [CREDIT_W-1:0]   i_lcr_count,
    output logic                  o_lab_valid,
    output logic [CTX_W-1:0]      o_lab_ctx,
-   input  logic [7:0]            i_egr_rsv [NUM_CTX],
-   input  logic [7:0]            i_egr_ceil [NUM_CTX],
+   input  logic [EGR_LIMIT_W-1:0] i_egr_rsv [NUM_CTX],
+   input  logic [EGR_LIMIT_W-1:0] i_egr_ceil [NUM_CTX],
    input  logic [EPOCH_W-1:0]    i_ctx_epoch [NUM_CTX],
    input  logic [NUM_CTX-1:0]    i_ctx_flush,
    output logic [NUM_CTX-1:0]    o_ctx_busy,       // words held or a flush in progress
@@ -663,6 +663,36 @@ beat of a word that was half-sent at the flush is dropped with the rest and
 never charged to the credits. ``o_ctx_busy[c]`` stays high until that abort
 has been sent. The credit count is kept. A drain raises the flush only after
 the last word has been released, so a half-sent word always finishes first.
+
+``jmd_egress`` only wires its parts together, so each of them can be
+synthesized and laid out alone:
+
+==================== ==========================================================
+part                 contents
+==================== ==========================================================
+``jmd_egress_pack``  packing register and the queue of up to three words
+``jmd_egress_rsv``   reservations, pages and words counted per context,
+                     ``o_words_avail``, the flush and the abort
+``jmd_page_pool``    free map and page owners
+``jmd_egress_chain`` page links, each context's newest page and its write and
+                     read pointers
+``jmd_egress_store`` word RAM (1,024 x 256 bits), metadata RAM (1,024 x 3 bits),
+                     head metadata, the even and odd phase and the pick
+``jmd_egress_out``   beat buffer, credits, beats in flight and word release
+==================== ==========================================================
+
+The parts meet at a few signals. The store writes the packer's head word in
+the cycle it asserts ``write``, at the address the chain's write pointer of
+that context gives, and the chain and the counts of ``jmd_egress_rsv``
+advance in the same cycle. A pick reads at the chain's read pointer, and
+``pick_done`` (one bit per context) moves the reader and takes one word off
+the context's ready count unless the word was split. A released word whose
+slot is the last of its page frees the page, and the chain raises
+``page_free`` for the pool and the page counts. The flush of
+``jmd_egress_rsv`` (``finish``) clears the context in every part in the
+same cycle. For example, a reservation of 10 words with 4 words left in the
+open page makes ``jmd_egress_rsv`` count one new page and ask the pool for
+it in the next cycle, and the chain links that page behind the open one.
 
 jmd_ctx
 -------

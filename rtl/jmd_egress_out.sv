@@ -8,20 +8,17 @@
 // beat is accepted.
 module jmd_egress_out
   import jmd_pkg::*;
-#(
-    localparam int PAGE_W = EGR_PAGE_W,
-    localparam int SLOT_W = $clog2(EGR_PAGE_WORDS)
-) (
+(
     input  logic                    i_clk,
     input  logic                    i_rst_n,
     // pick, with the RAM data one cycle later
     input  logic                    i_pick,
     input  logic [       CTX_W-1:0] i_pick_ctx,
-    input  logic [             2:0] i_pick_meta,
+    input  logic [  EGR_META_W-1:0] i_pick_meta,
     input  logic                    i_pick_low,
     input  logic                    i_pick_high,
-    input  logic [      PAGE_W-1:0] i_pick_page,
-    input  logic [      SLOT_W-1:0] i_pick_slot,
+    input  logic [  EGR_PAGE_W-1:0] i_pick_page,
+    input  logic [EGR_OFFSET_W-1:0] i_pick_slot,
     input  logic [  EGR_WORD_W-1:0] i_rdata,
     output logic                    o_room,
     output logic [     NUM_CTX-1:0] o_credit_one,
@@ -30,8 +27,8 @@ module jmd_egress_out
     // release of a word whose last beat left
     output logic                    o_release,
     output logic [       CTX_W-1:0] o_release_ctx,
-    output logic [      PAGE_W-1:0] o_release_page,
-    output logic [      SLOT_W-1:0] o_release_slot,
+    output logic [  EGR_PAGE_W-1:0] o_release_page,
+    output logic [EGR_OFFSET_W-1:0] o_release_slot,
     // stream and credits
     output logic                    o_llr_tvalid,
     input  logic                    i_llr_tready,
@@ -46,15 +43,14 @@ module jmd_egress_out
     output logic [       CTX_W-1:0] o_stat_blk_ctx
 );
 
-  localparam int META_HALF = 0;
-  localparam int META_LAST = 1;
-  localparam int META_PARTIAL = 2;
   localparam int DEPTH = 4;
   localparam int PTR_W = $clog2(DEPTH);
   localparam int COUNT_W = PTR_W + 1;
   localparam int LLR_CREDIT_W = 16;
   localparam int INFLIGHT_W = $clog2(DEPTH + 3);
   localparam int KEEP_W = $clog2(LLR_PER_BEAT);
+  localparam int WORD_BEATS = EGR_WORD_W / LLR_DATA_W;
+  localparam int BEATS_W = $clog2(WORD_BEATS + 1);
 
   typedef struct packed {
     logic [LLR_DATA_W-1:0]   data;
@@ -62,20 +58,20 @@ module jmd_egress_out
     logic                    last;
     logic [CTX_W-1:0]        ctx;
     logic                    release_word;
-    logic [PAGE_W-1:0]       page;
-    logic [SLOT_W-1:0]       slot;
+    logic [EGR_PAGE_W-1:0]   page;
+    logic [EGR_OFFSET_W-1:0] slot;
   } beat_t;
 
   logic                     picked_r;
   logic  [       CTX_W-1:0] picked_ctx_r;
-  logic  [             2:0] picked_meta_r;
+  logic  [  EGR_META_W-1:0] picked_meta_r;
   logic                     picked_low_r;
   logic                     picked_high_r;
-  logic  [      PAGE_W-1:0] picked_page_r;
-  logic  [      SLOT_W-1:0] picked_slot_r;
+  logic  [  EGR_PAGE_W-1:0] picked_page_r;
+  logic  [EGR_OFFSET_W-1:0] picked_slot_r;
   beat_t                    beat_low;
   beat_t                    beat_high;
-  logic  [             1:0] push_count;
+  logic  [     BEATS_W-1:0] push_count;
   beat_t                    buffer_r       [  DEPTH];
   logic  [       PTR_W-1:0] head_r;
   logic  [     COUNT_W-1:0] count_r;
@@ -126,11 +122,17 @@ module jmd_egress_out
 
   always_comb begin
     logic half;
-    half = picked_meta_r[META_HALF];
-    beat_low = make_beat(i_rdata[LLR_DATA_W-1:0], half && picked_meta_r[META_LAST],
-                         half && picked_meta_r[META_PARTIAL]);
-    beat_high = make_beat(i_rdata[EGR_WORD_W-1:LLR_DATA_W], picked_meta_r[META_LAST],
-                          picked_meta_r[META_PARTIAL]);
+    half = picked_meta_r[EGR_META_HALF];
+    beat_low = make_beat(
+      i_rdata[LLR_DATA_W-1:0],
+      half && picked_meta_r[EGR_META_LAST],
+      half && picked_meta_r[EGR_META_PARTIAL]
+    );
+    beat_high = make_beat(
+      i_rdata[EGR_WORD_W-1:LLR_DATA_W],
+      picked_meta_r[EGR_META_LAST],
+      picked_meta_r[EGR_META_PARTIAL]
+    );
     beat_low.ctx = picked_ctx_r;
     beat_low.release_word = half;
     beat_low.page = picked_page_r;
@@ -139,7 +141,7 @@ module jmd_egress_out
     beat_high.release_word = 1'b1;
     beat_high.page = picked_page_r;
     beat_high.slot = picked_slot_r;
-    push_count = picked_r ? 2'(picked_low_r) + 2'(picked_high_r) : 2'd0;
+    push_count = picked_r ? BEATS_W'(picked_low_r) + BEATS_W'(picked_high_r) : '0;
   end
 
   // Beat buffer
@@ -166,7 +168,7 @@ module jmd_egress_out
 
   // A pick needs room for two beats. Picks come at most every other cycle,
   // so the previous pick has already landed in count_r.
-  assign o_room = count_r <= COUNT_W'(DEPTH - 2);
+  assign o_room = count_r <= COUNT_W'(DEPTH - WORD_BEATS);
 
   assign o_llr_tvalid = i_rst_n && count_r != '0;
   assign o_llr_tdata = buffer_r[head_r].data;
@@ -191,12 +193,12 @@ module jmd_egress_out
       end
     end else begin
       for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-        logic       pick_here;
-        logic [1:0] beats;
-        logic       grant_here;
-        logic       accept_here;
+        logic               pick_here;
+        logic [BEATS_W-1:0] beats;
+        logic               grant_here;
+        logic               accept_here;
         pick_here = picked_r && picked_ctx_r == CTX_W'(ctx);
-        beats = 2'(picked_low_r) + 2'(picked_high_r);
+        beats = BEATS_W'(picked_low_r) + BEATS_W'(picked_high_r);
         grant_here = i_lcr_valid && i_lcr_ctx == CTX_W'(ctx);
         accept_here = accept && buffer_r[head_r].ctx == CTX_W'(ctx);
         credit_r[ctx] <= credit_r[ctx] +
@@ -253,17 +255,17 @@ module jmd_egress_out
     a_credit_no_wrap :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (i_lcr_valid && i_lcr_ctx == CTX_W'(ctx)) |->
-        32'(credit_r[ctx]) + 32'(i_lcr_count) <= 32'(2 ** LLR_CREDIT_W - 1));
+        int'(credit_r[ctx]) + int'(i_lcr_count) <= 2 ** LLR_CREDIT_W - 1);
     a_pick_within_credit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (i_pick && i_pick_ctx == CTX_W'(ctx)) |->
-        32'(credit_r[ctx]) >= 32'(i_pick_low) + 32'(i_pick_high));
+        int'(credit_r[ctx]) >= int'(i_pick_low) + int'(i_pick_high));
   end
 
   a_pick_beats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_pick |-> (i_pick_low || i_pick_high) &&
-      !(i_pick_meta[META_HALF] && i_pick_high) && !(i_pick_meta[META_HALF] && !i_pick_low));
+      !(i_pick_meta[EGR_META_HALF] && i_pick_high) && !(i_pick_meta[EGR_META_HALF] && !i_pick_low));
   a_pick_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pick |-> o_room && !picked_r);
   a_buffer_bound :

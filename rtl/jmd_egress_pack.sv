@@ -18,19 +18,18 @@ module jmd_egress_pack
     output logic                       o_wr_valid,
     output logic      [     CTX_W-1:0] o_wr_ctx,
     output logic      [EGR_WORD_W-1:0] o_wr_data,
-    output logic      [           2:0] o_wr_meta,
+    output logic      [EGR_META_W-1:0] o_wr_meta,
     input  logic                       i_wr_pop,
     output logic                       o_stat_vec,
     output logic      [     CTX_W-1:0] o_stat_vec_ctx
 );
 
-  localparam int META_HALF = 0;
-  localparam int META_LAST = 1;
-  localparam int META_PARTIAL = 2;
   localparam int WORD_BYTES = EGR_WORD_W / LLR_W;
   localparam int BEAT_BYTES = LLR_PER_BEAT;
   localparam int FILL_W = $clog2(WORD_BYTES);
+  localparam int BEAT_FILL_W = $clog2(BEAT_BYTES);
   localparam int MAX_WORDS = (2 * WORD_BYTES + LLR_PER_VEC - 1) / WORD_BYTES;
+  localparam int WORD_COUNT_W = $clog2(MAX_WORDS + 1);
   localparam int COMBINED_BYTES = MAX_WORDS * WORD_BYTES;
   localparam int TOTAL_W = $clog2(COMBINED_BYTES);
   localparam int QUEUE_DEPTH = 4;
@@ -57,15 +56,15 @@ module jmd_egress_pack
   logic      [COMBINED_BYTES-1:0][LLR_W-1:0] combined;
   logic      [       TOTAL_W-1:0]            total;
   logic      [        FILL_W-1:0]            rest;
-  logic      [               1:0]            full_words;
-  logic      [               1:0]            word_count;
-  logic      [               1:0]            final_word;
+  logic      [  WORD_COUNT_W-1:0]            full_words;
+  logic      [  WORD_COUNT_W-1:0]            word_count;
+  logic      [  WORD_COUNT_W-1:0]            final_word;
   logic                                      accept;
 
   // Write queue
   logic      [         CTX_W-1:0]            queue_ctx_r  [QUEUE_DEPTH];
   logic      [    EGR_WORD_W-1:0]            queue_data_r [QUEUE_DEPTH];
-  logic      [               2:0]            queue_meta_r [QUEUE_DEPTH];
+  logic      [    EGR_META_W-1:0]            queue_meta_r [QUEUE_DEPTH];
   logic      [   QUEUE_DEPTH-1:0]            queue_dead_r;
   logic      [       QUEUE_W-1:0]            head_r;
   logic      [       COUNT_W-1:0]            count_r;
@@ -122,8 +121,8 @@ module jmd_egress_pack
 
   assign total = TOTAL_W'(fill) + TOTAL_W'(llr_count);
   assign rest = total[FILL_W-1:0];
-  assign full_words = 2'(total >> FILL_W);
-  assign word_count = full_words + 2'(in_vec_r.tag.grp_last && rest != '0);
+  assign full_words = WORD_COUNT_W'(total >> FILL_W);
+  assign word_count = full_words + WORD_COUNT_W'(in_vec_r.tag.grp_last && rest != '0);
   assign final_word = word_count - 1'b1;
 
   // Open word
@@ -179,19 +178,19 @@ module jmd_egress_pack
         if (word < int'(word_count)) begin
           logic [QUEUE_W-1:0] slot;
           logic [EGR_WORD_W-1:0] data;
-          logic [2:0] meta;
+          logic [EGR_META_W-1:0] meta;
           slot = QUEUE_W'(head_r + QUEUE_W'(count_r) + QUEUE_W'(word));
           data = combined[word*WORD_BYTES+:WORD_BYTES];
           meta = '0;
           if (word == int'(final_word) && in_vec_r.tag.grp_last) begin
-            meta[META_HALF] = rest != '0 && rest <= FILL_W'(BEAT_BYTES);
-            meta[META_LAST] = in_vec_r.tag.blk_last;
-            meta[META_PARTIAL] = in_vec_r.tag.blk_last && total[FILL_W-2:0] != '0;
-            if (meta[META_PARTIAL]) begin
-              if (meta[META_HALF]) begin
-                data[BEAT_BYTES*LLR_W-1-:LLR_W] = LLR_W'(total[FILL_W-2:0]);
+            meta[EGR_META_HALF] = rest != '0 && rest <= FILL_W'(BEAT_BYTES);
+            meta[EGR_META_LAST] = in_vec_r.tag.blk_last;
+            meta[EGR_META_PARTIAL] = in_vec_r.tag.blk_last && total[BEAT_FILL_W-1:0] != '0;
+            if (meta[EGR_META_PARTIAL]) begin
+              if (meta[EGR_META_HALF]) begin
+                data[BEAT_BYTES*LLR_W-1-:LLR_W] = LLR_W'(total[BEAT_FILL_W-1:0]);
               end else begin
-                data[EGR_WORD_W-1-:LLR_W] = LLR_W'(total[FILL_W-2:0]);
+                data[EGR_WORD_W-1-:LLR_W] = LLR_W'(total[BEAT_FILL_W-1:0]);
               end
             end
           end
@@ -229,7 +228,7 @@ module jmd_egress_pack
 `ifndef SYNTHESIS
   a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      accept |-> 32'(count_r) - 32'(pop) + 32'(word_count) <= QUEUE_DEPTH);
+      accept |-> int'(count_r) - int'(pop) + int'(word_count) <= QUEUE_DEPTH);
   a_group_continues :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (accept && !in_vec_r.tag.grp_first) |-> open_r && open_ctx_r == ctx);

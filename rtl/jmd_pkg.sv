@@ -104,6 +104,20 @@ package jmd_pkg;
   localparam int EGR_AVAIL_W = 6;
   localparam int EGR_GRP_W = 5;
 
+  // Egress page chains and word metadata
+  // A slot of EGR_PAGE_END is a pointer that waits for the next page.
+  localparam int EGR_OFFSET_W = $clog2(EGR_PAGE_WORDS);
+  localparam int EGR_SLOT_W = EGR_OFFSET_W + 1;
+  localparam int EGR_ADDR_W = $clog2(EGR_WORDS);
+  localparam int EGR_WORDS_W = $clog2(EGR_WORDS + 1);
+  localparam int EGR_PAGES_W = $clog2(EGR_PAGES + 1);
+  localparam int EGR_LIMIT_W = 8;  // reserve and ceiling fields of EGR_RSV
+  localparam logic [EGR_SLOT_W-1:0] EGR_PAGE_END = EGR_SLOT_W'(EGR_PAGE_WORDS);
+  localparam int EGR_META_W = 3;
+  localparam int EGR_META_HALF = 0;  // one beat only
+  localparam int EGR_META_LAST = 1;  // last word of a block
+  localparam int EGR_META_PARTIAL = 2;  // last beat not full
+
   // Enumerations
   typedef enum logic [1:0] {
     MOD_QPSK  = 2'd0,

@@ -32,5 +32,8 @@ rtl/jmd_level.sv
 rtl/jmd_soft.sv
 rtl/jmd_egress_pack.sv
 rtl/jmd_egress_out.sv
+rtl/jmd_egress_rsv.sv
+rtl/jmd_egress_chain.sv
+rtl/jmd_egress_store.sv
 rtl/jmd_egress.sv
 rtl/jmd_top.sv

@@ -14,7 +14,7 @@ SYN_UNITS := jmd_csr jmd_ctx jmd_jobq jmd_sqrd jmd_chst jmd_sched jmd_ingress jm
 	jmd_level jmd_soft jmd_egress
 SYN_PARTS := jmd_rsqrt jmd_sqrd_scalar jmd_sqrd_ctrl jmd_sqrd_lane jmd_sqrd_tree jmd_sqrd_dp \
 	jmd_sqrd_wb jmd_lvl jmd_bmrg jmd_cmul jmd_page_pool jmd_egress_pack jmd_egress_out \
-	jmd_chst_bank
+	jmd_egress_rsv jmd_egress_chain jmd_egress_store jmd_chst_bank
 SYN_PARAMS_full_jmd_level := STAGE 15
 SYN_PARAMS_full_jmd_lvl := STAGE 15
 SYN_PARAMS_full_jmd_bmrg := STAGE 15
@@ -31,12 +31,14 @@ SYN_PARAMS_reduced_jmd_cmul := $(SYN_PARAMS_full_jmd_cmul)
 # cells in the reduced build is laid out as its submodules instead: jmd_egress
 # (about 47,000 cells), jmd_level (64,000), jmd_rot (73,000) and jmd_sqrd
 # (91,000). jmd_sqrd_dp (75,000) is in turn laid out as its lane and adder
-# tree. The logic these units and jmd_sqrd_dp hold around their submodules is
-# not laid out. jmd_chst (44,000) is laid out whole, because its stores are
-# nearly all of it. jmd_page_pool takes the sizes of its instance in
-# jmd_egress.
+# tree. jmd_egress and jmd_level hold no logic of their own around their
+# parts, and the logic that jmd_rot, jmd_sqrd and jmd_sqrd_dp hold around
+# theirs is not laid out. jmd_chst (44,000) is laid out whole, because its
+# stores are nearly all of it. jmd_page_pool takes the sizes of its instance
+# in jmd_egress.
 SYN_PNR_UNITS ?= jmd_ctx jmd_csr jmd_sched jmd_soft jmd_jobq jmd_ingress jmd_chst \
-	jmd_page_pool jmd_egress_pack jmd_egress_out jmd_cmul jmd_lvl jmd_bmrg jmd_rsqrt \
+	jmd_page_pool jmd_egress_pack jmd_egress_out jmd_egress_rsv jmd_egress_chain \
+	jmd_egress_store jmd_cmul jmd_lvl jmd_bmrg jmd_rsqrt \
 	jmd_sqrd_scalar jmd_sqrd_ctrl jmd_sqrd_lane jmd_sqrd_tree jmd_sqrd_wb
 
 .PHONY: synth synth-report syn-stage pnr pnr-report synth-reduced stitch-reduced gate-reset gate-reset-top \

@@ -266,5 +266,5 @@ bind jmd_top jmd_cover_points u_cover_points (
     .i_llr_tlast     (o_llr_tlast),
     .i_llr_tid       (o_llr_tid),
     .i_llr_credit    (u_egress.u_out.o_credit_one),
-    .i_llr_ready     (u_egress.ready_r)
+    .i_llr_ready     (u_egress.u_rsv.ready_r)
 );

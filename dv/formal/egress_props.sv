@@ -123,7 +123,7 @@ module egress_props
 
   assign alloc = u_dut.alloc;
   assign alloc_page = u_dut.pool_page;
-  assign alloc_ctx = u_dut.alloc_ctx_r;
+  assign alloc_ctx = u_dut.alloc_ctx;
   assign free = u_dut.page_free;
   assign free_page = u_dut.release_page;
   assign free_ctx = u_dut.release_ctx;
@@ -164,8 +164,8 @@ module egress_props
     if (i_rst_n) begin
       m_reserve_spacing : assume (!i_rsv || rsv_gap_r == 2'd3);
       m_reserve_fits :
-      assume (!u_dut.reserve || (i_rsv_words != '0 && 6'(i_rsv_words) <= words_avail[i_rsv_ctx]));
-      m_write_reserved : assume (!u_dut.write || u_dut.wr_slot_r[u_dut.wr_ctx] != PAGE_END);
+      assume (!u_dut.u_rsv.reserve || (i_rsv_words != '0 && 6'(i_rsv_words) <= words_avail[i_rsv_ctx]));
+      m_write_reserved : assume (!u_dut.write || u_dut.u_chain.wr_slot_r[u_dut.wr_ctx] != PAGE_END);
       m_alloc_offered : assume (!CHAIN || !alloc || u_dut.pool_valid);
     end
   end
@@ -190,7 +190,7 @@ module egress_props
   end
 
   // The page at each place of each chain, so that two pages never share one
-  assign new_seq = u_dut.rsv_valid_r[alloc_ctx] ? seq_r[u_dut.rsv_page_r[alloc_ctx]] + 1'b1 : '0;
+  assign new_seq = u_dut.u_chain.rsv_valid_r[alloc_ctx] ? seq_r[u_dut.u_chain.rsv_page_r[alloc_ctx]] + 1'b1 : '0;
 
   always_ff @(posedge i_clk) begin
     if (alloc) begin
@@ -284,12 +284,12 @@ module egress_props
     logic               live;
     logic               reading;
 
-    assign live = u_dut.rsv_valid_r[ctx];
-    assign reading = u_dut.rd_slot_r[ctx] != PAGE_END;
+    assign live = u_dut.u_chain.rsv_valid_r[ctx];
+    assign reading = u_dut.u_chain.rd_slot_r[ctx] != PAGE_END;
     assign chain_live[ctx] = live && reading;
-    assign first_seq[ctx] = seq_r[u_dut.rd_page_r[ctx]];
-    assign length[ctx] = seq_r[u_dut.rsv_page_r[ctx]] - first_seq[ctx];
-    assign written = seq_r[u_dut.wr_page_r[ctx]] - first_seq[ctx];
+    assign first_seq[ctx] = seq_r[u_dut.u_chain.rd_page_r[ctx]];
+    assign length[ctx] = seq_r[u_dut.u_chain.rsv_page_r[ctx]] - first_seq[ctx];
+    assign written = seq_r[u_dut.u_chain.wr_page_r[ctx]] - first_seq[ctx];
 
     // Beats in flight per context, which gate the flush
     always_comb begin
@@ -306,44 +306,44 @@ module egress_props
       always_comb begin
         if (i_rst_n) begin
           h_idle :
-          assert (live || (!reading && u_dut.wr_slot_r[ctx] == PAGE_END && u_dut.ready_r[ctx] == '0));
+          assert (live || (!reading && u_dut.u_chain.wr_slot_r[ctx] == PAGE_END && u_dut.u_rsv.ready_r[ctx] == '0));
           h_reader_done :
-          assert (!live || reading || (u_dut.rd_page_r[ctx] == u_dut.rsv_page_r[ctx] &&
-            u_dut.wr_page_r[ctx] == u_dut.rsv_page_r[ctx] &&
-            u_dut.wr_slot_r[ctx] == PAGE_END && u_dut.ready_r[ctx] == '0 &&
-            in_flight[u_dut.rsv_page_r[ctx]] && held_r[u_dut.rsv_page_r[ctx]] &&
-            owner_r[u_dut.rsv_page_r[ctx]] == CTX_W'(ctx)));
+          assert (!live || reading || (u_dut.u_chain.rd_page_r[ctx] == u_dut.u_chain.rsv_page_r[ctx] &&
+            u_dut.u_chain.wr_page_r[ctx] == u_dut.u_chain.rsv_page_r[ctx] &&
+            u_dut.u_chain.wr_slot_r[ctx] == PAGE_END && u_dut.u_rsv.ready_r[ctx] == '0 &&
+            in_flight[u_dut.u_chain.rsv_page_r[ctx]] && held_r[u_dut.u_chain.rsv_page_r[ctx]] &&
+            owner_r[u_dut.u_chain.rsv_page_r[ctx]] == CTX_W'(ctx)));
           h_ends :
-          assert (!live || !reading || (mine[u_dut.rd_page_r[ctx]] && mine[u_dut.wr_page_r[ctx]] &&
-            mine[u_dut.rsv_page_r[ctx]] && owner_r[u_dut.rd_page_r[ctx]] == CTX_W'(ctx) &&
-            owner_r[u_dut.wr_page_r[ctx]] == CTX_W'(ctx) &&
-            owner_r[u_dut.rsv_page_r[ctx]] == CTX_W'(ctx)));
+          assert (!live || !reading || (mine[u_dut.u_chain.rd_page_r[ctx]] && mine[u_dut.u_chain.wr_page_r[ctx]] &&
+            mine[u_dut.u_chain.rsv_page_r[ctx]] && owner_r[u_dut.u_chain.rd_page_r[ctx]] == CTX_W'(ctx) &&
+            owner_r[u_dut.u_chain.wr_page_r[ctx]] == CTX_W'(ctx) &&
+            owner_r[u_dut.u_chain.rsv_page_r[ctx]] == CTX_W'(ctx)));
           h_order :
           assert (!live || !reading || (written <= length[ctx] &&
-            (u_dut.wr_slot_r[ctx] != PAGE_END || u_dut.wr_page_r[ctx] == u_dut.rsv_page_r[ctx])));
+            (u_dut.u_chain.wr_slot_r[ctx] != PAGE_END || u_dut.u_chain.wr_page_r[ctx] == u_dut.u_chain.rsv_page_r[ctx])));
           h_ready :
-          assert (!live || !reading || u_dut.ready_r[ctx] ==
-            WORDS_W'(written) * WORDS_W'(EGR_PAGE_WORDS) + WORDS_W'(u_dut.wr_slot_r[ctx]) -
-            WORDS_W'(u_dut.rd_slot_r[ctx]));
+          assert (!live || !reading || u_dut.u_rsv.ready_r[ctx] ==
+            WORDS_W'(written) * WORDS_W'(EGR_PAGE_WORDS) + WORDS_W'(u_dut.u_chain.wr_slot_r[ctx]) -
+            WORDS_W'(u_dut.u_chain.rd_slot_r[ctx]));
           h_pages :
           assert (pages_r[ctx] ==
             ((live && reading) ? COUNT_W'(length[ctx]) + 1'b1 : '0) + COUNT_W'(frees_held[ctx]));
           h_pool_pages : assert (u_dut.u_pool.owner_count_r[ctx] == pages_r[ctx]);
           h_owned : assert (pages_r[ctx] == owned_count[ctx]);
           h_second :
-          assert (!u_dut.second_r[ctx] || (live && reading &&
-            u_dut.ready_r[ctx] != '0 && !u_dut.head_meta[ctx][META_HALF]));
+          assert (!u_dut.u_store.second_r[ctx] || (live && reading &&
+            u_dut.u_rsv.ready_r[ctx] != '0 && !u_dut.u_store.head_meta[ctx][META_HALF]));
           h_same :
           assert (!live || !reading ||
-            ((written == '0) == (u_dut.wr_page_r[ctx] == u_dut.rd_page_r[ctx]) &&
-             (length[ctx] == '0) == (u_dut.rsv_page_r[ctx] == u_dut.rd_page_r[ctx]) &&
-             (written == length[ctx]) == (u_dut.wr_page_r[ctx] == u_dut.rsv_page_r[ctx])));
+            ((written == '0) == (u_dut.u_chain.wr_page_r[ctx] == u_dut.u_chain.rd_page_r[ctx]) &&
+             (length[ctx] == '0) == (u_dut.u_chain.rsv_page_r[ctx] == u_dut.u_chain.rd_page_r[ctx]) &&
+             (written == length[ctx]) == (u_dut.u_chain.wr_page_r[ctx] == u_dut.u_chain.rsv_page_r[ctx])));
           h_head_meta :
-          assert (u_dut.ready_r[ctx] == '0 || u_dut.flush_wait_r[ctx] ||
+          assert (u_dut.u_rsv.ready_r[ctx] == '0 || u_dut.u_rsv.flush_wait_r[ctx] ||
             (u_dut.u_out.picked_r && u_dut.u_out.picked_ctx_r == CTX_W'(ctx) &&
-             !u_dut.second_r[ctx]) ||
-            u_dut.head_meta[ctx] == u_dut.u_meta_ram.g_flops.mem_r[{u_dut.rd_page_r[ctx],
-            u_dut.rd_slot_r[ctx][OFFSET_W-1:0]}]);
+             !u_dut.u_store.second_r[ctx]) ||
+            u_dut.u_store.head_meta[ctx] == u_dut.u_store.u_meta_ram.g_flops.mem_r[{u_dut.u_chain.rd_page_r[ctx],
+            u_dut.u_chain.rd_slot_r[ctx][OFFSET_W-1:0]}]);
         end
       end
     end
@@ -361,7 +361,7 @@ module egress_props
 
       assign ctx   = owner_r[page];
       assign place = seq_r[page] - first_seq[ctx];
-      assign next  = u_dut.link_r[page];
+      assign next  = u_dut.u_chain.link_r[page];
 
       always_comb begin
         if (i_rst_n) begin
@@ -393,7 +393,7 @@ module egress_props
       h_pick_page :
       assert (!CHAIN || !pick_frees || (held_r[u_dut.u_out.picked_page_r] &&
           owner_r[u_dut.u_out.picked_page_r] == u_dut.u_out.picked_ctx_r));
-      h_pick_live : assert (!u_dut.u_out.picked_r || !u_dut.flush_wait_r[u_dut.u_out.picked_ctx_r]);
+      h_pick_live : assert (!u_dut.u_out.picked_r || !u_dut.u_rsv.flush_wait_r[u_dut.u_out.picked_ctx_r]);
       h_pick_beats :
       assert (!CHAIN || !u_dut.u_out.picked_r ||
           ((u_dut.u_out.picked_low_r || u_dut.u_out.picked_high_r) &&
@@ -401,7 +401,7 @@ module egress_props
              (u_dut.u_out.picked_high_r || !u_dut.u_out.picked_low_r))));
       h_buffer_room :
       assert (u_dut.u_out.count_r <= 3'(BUFFER_DEPTH) &&
-          (!u_dut.u_out.picked_r || (!u_dut.odd_r && u_dut.u_out.count_r <= 3'(BUFFER_DEPTH - 2))));
+          (!u_dut.u_out.picked_r || (!u_dut.u_store.odd_r && u_dut.u_out.count_r <= 3'(BUFFER_DEPTH - 2))));
     end
   end
 

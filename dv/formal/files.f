@@ -13,6 +13,9 @@ rtl/jmd_ingress_credit.sv
 rtl/jmd_ingress.sv
 rtl/jmd_egress_pack.sv
 rtl/jmd_egress_out.sv
+rtl/jmd_egress_rsv.sv
+rtl/jmd_egress_chain.sv
+rtl/jmd_egress_store.sv
 rtl/jmd_egress.sv
 dv/formal/fifo_sva.sv
 dv/formal/arb_sva.sv

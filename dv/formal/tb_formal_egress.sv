@@ -124,7 +124,7 @@ module tb_formal_egress
       end
     end
     for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-      reading[ctx] = u_dut.rd_slot_r[ctx] != PAGE_END;
+      reading[ctx] = u_dut.u_chain.rd_slot_r[ctx] != PAGE_END;
     end
   end
 
@@ -153,17 +153,17 @@ module tb_formal_egress
       .i_rst_n     (rst_n),
       .i_alloc     (u_dut.alloc),
       .i_alloc_page(u_dut.pool_page),
-      .i_alloc_ctx (u_dut.alloc_ctx_r),
+      .i_alloc_ctx (u_dut.alloc_ctx),
       .i_free      (u_dut.page_free),
       .i_free_page (u_dut.release_page),
       .i_free_ctx  (u_dut.release_ctx),
       .i_flush     (u_dut.finish),
       .i_flush_ctx (u_dut.finish_ctx),
       .i_in_flight (in_flight),
-      .i_live      (u_dut.rsv_valid_r),
+      .i_live      (u_dut.u_chain.rsv_valid_r),
       .i_reading   (reading),
-      .i_rd_page   (u_dut.rd_page_r),
-      .i_last_page (u_dut.rsv_page_r)
+      .i_rd_page   (u_dut.u_chain.rd_page_r),
+      .i_last_page (u_dut.u_chain.rsv_page_r)
   );
 
   // Reserves of two pages and ceilings of up to four shared pages fit the
@@ -306,10 +306,10 @@ module tb_formal_egress
     if (rst_n && u_dut.page_free) begin
       o_freed <= o_freed + 1;
     end
-    if (rst_n && u_dut.finish && u_dut.rsv_valid_r[u_dut.finish_ctx]) begin
+    if (rst_n && u_dut.finish && u_dut.u_chain.rsv_valid_r[u_dut.finish_ctx]) begin
       o_flushed <= o_flushed + 1;
     end
-    if (rst_n && u_dut.pick && u_dut.split_req[u_dut.pick_ctx]) begin
+    if (rst_n && u_dut.pick && u_dut.u_store.split_req[u_dut.pick_ctx]) begin
       o_split <= o_split + 1;
     end
   end

@@ -8,6 +8,9 @@ rtl/jmd_ingress_credit.sv
 rtl/jmd_ingress.sv
 rtl/jmd_egress_pack.sv
 rtl/jmd_egress_out.sv
+rtl/jmd_egress_rsv.sv
+rtl/jmd_egress_chain.sv
+rtl/jmd_egress_store.sv
 rtl/jmd_egress.sv
 dv/unit/pool/tb_pool_pkg.sv
 dv/unit/pool/tb_pool_ingress.sv

@@ -599,10 +599,10 @@ module tb_pool_egress
       end
 
       check_outputs();
-      if (u_dut.pick && (u_dut.pick_grant & u_dut.split_req) != '0) begin
+      if (u_dut.pick && (u_dut.u_store.pick_grant & u_dut.u_store.split_req) != '0) begin
         split_total++;
       end
-      if ((ctx_flush & u_dut.second_r) != '0) begin
+      if ((ctx_flush & u_dut.u_store.second_r) != '0) begin
         split_flushed++;
       end
       for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
