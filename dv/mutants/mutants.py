@@ -23,7 +23,8 @@ FIELDS = ["id", "file", "line", "kind", "operator", "old", "new", "test", "resul
 CONTROL = {
     "jmd_csr", "jmd_csr_axil", "jmd_ctx", "jmd_jobq", "jmd_jobq_ctx", "jmd_axi_rd",
     "jmd_sched", "jmd_sched_share", "jmd_ingress", "jmd_ingress_rx", "jmd_ingress_credit",
-    "jmd_egress", "jmd_egress_pack", "jmd_egress_out", "jmd_page_pool", "jmd_chst_bank",
+    "jmd_egress", "jmd_egress_pack", "jmd_egress_out", "jmd_egress_rsv", "jmd_egress_chain",
+    "jmd_egress_store", "jmd_page_pool", "jmd_chst_bank",
     "jmd_sqrd_ctrl", "jmd_sqrd_wb", "jmd_fifo", "jmd_rr_arb",
 }
 
@@ -33,7 +34,8 @@ TESTS = {
     "jmd_jobq_ctx": "axi", "jmd_axi_rd": "axi", "jmd_sched": "sched",
     "jmd_sched_share": "sched", "jmd_ingress": "pool", "jmd_ingress_rx": "pool",
     "jmd_ingress_credit": "pool", "jmd_egress": "pool", "jmd_egress_pack": "pool",
-    "jmd_egress_out": "pool", "jmd_page_pool": "pool", "jmd_chst": "chst",
+    "jmd_egress_out": "pool", "jmd_egress_rsv": "pool", "jmd_egress_chain": "pool",
+    "jmd_egress_store": "pool", "jmd_page_pool": "pool", "jmd_chst": "chst",
     "jmd_chst_bank": "chst", "jmd_rot": "rot", "jmd_soft": "soft", "jmd_lvl": "lvl-full-s15",
     "jmd_bmrg": "bmrg-full-s15", "jmd_bitonic_merge": "bmrg-full-s15", "jmd_merge_cell": "bmrg-full-s15",
     "jmd_level": "lvl-full-s15", "jmd_fifo": "common", "jmd_rr_arb": "common", "jmd_cmul": "common",
