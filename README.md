@@ -235,7 +235,7 @@ below says how much of each unit that covers.
 | `jmd_sqrd` | 90,818 | `jmd_rsqrt`, `jmd_sqrd_scalar`, `jmd_sqrd_ctrl`, `jmd_sqrd_wb`, `jmd_sqrd_lane` (x4), `jmd_sqrd_tree` (x3) | about 27,000 (the working matrix, operand steering and accumulators of `jmd_sqrd_dp`) |
 | `jmd_rot` | 73,271 | `jmd_cmul` (x8) | about 9,400 |
 | `jmd_level` | 63,779 | `jmd_lvl` and `jmd_bmrg` at stage 7 (no logic of its own) | `jmd_lvl` (44,542), not laid out yet |
-| `jmd_egress` | 47,015 | `jmd_egress_pack`, `jmd_egress_out`, `jmd_page_pool` | about 30,600 (the word stores, page chains and reservation) |
+| `jmd_egress` | 46,034 | `jmd_egress_pack`, `jmd_egress_out`, `jmd_page_pool`, `jmd_egress_rsv`, `jmd_egress_chain`, `jmd_egress_store` (no logic of its own) | `jmd_egress_rsv` (3,297), `jmd_egress_chain` (7,784) and `jmd_egress_store` (19,994, 4 macros), not laid out yet |
 | `jmd_chst` | 44,263 | whole, planned | all of it, not laid out yet |
 
 Cell counts of parts are from `make synth-reduced-<part>`, and a unit's own
@@ -269,10 +269,11 @@ files. Since those runs, only `jmd_csr`,
 
 Not laid out: `jmd_jobq` on this tree (it passed on the tree before the
 register-timing change of `jmd_jobq_ctx`, and its run on this tree had not
-finished), `jmd_egress_pack` and `jmd_sqrd_lane` (started late), `jmd_lvl`
-and `jmd_chst` (about 44,000 cells each, which would not finish in the time
-left), and the own logic of `jmd_egress`, `jmd_rot` and
-`jmd_sqrd_dp` in the table above.
+finished), `jmd_egress_pack` and `jmd_sqrd_lane` (started late),
+`jmd_egress_rsv`, `jmd_egress_chain` and `jmd_egress_store` (cut out of
+`jmd_egress` after the layout runs), `jmd_lvl` and `jmd_chst` (about 44,000
+cells each, which would not finish in the time left), and the own logic of
+`jmd_rot` and `jmd_sqrd_dp` in the table above.
 
 ## Known issues
 
@@ -310,8 +311,8 @@ feature, with its reason.
 - `make pnr` is incomplete, so the release check of the layout is not met.
   Every part laid out passes, but the parts listed as not laid out under
   "Synthesis and layout" have no layout on this tree, and neither does the
-  logic that `jmd_egress`, `jmd_rot` and `jmd_sqrd_dp` hold around their
-  submodules (about 67,000 cells of the reduced build). `jmd_lvl` and
+  logic that `jmd_rot` and `jmd_sqrd_dp` hold around their submodules (about
+  36,400 cells of the reduced build). `jmd_lvl` and
   `jmd_chst` are each just over the 40,000 cells that a run should hold, and
   `jmd_lvl` has no submodules to split it by.
 - `make synth` was not run to the end on this tree (see "Synthesis and
