@@ -685,14 +685,14 @@ The parts meet at a few signals. The store writes the packer's head word in
 the cycle it asserts ``write``, at the address the chain's write pointer of
 that context gives, and the chain and the counts of ``jmd_egress_rsv``
 advance in the same cycle. A pick reads at the chain's read pointer, and
-``pick_done`` (one bit per context) moves the reader and takes one word off
-the context's ready count unless the word was split. A released word whose
-slot is the last of its page frees the page, and the chain raises
-``page_free`` for the pool and the page counts. The flush of
-``jmd_egress_rsv`` (``finish``) clears the context in every part in the
-same cycle. For example, a reservation of 10 words with 4 words left in the
-open page makes ``jmd_egress_rsv`` count one new page and ask the pool for
-it in the next cycle, and the chain links that page behind the open one.
+unless it splits the word it raises ``pick_done`` (one bit per context),
+which moves the reader and takes one word off the context's ready count. A
+released word whose slot is the last of its page frees the page, and the
+chain raises ``page_free`` for the pool and the page counts. The flush of
+``jmd_egress_rsv`` (``finish``) clears the context in every part in the same
+cycle. For example, a reservation of 10 words with 4 words left in the open
+page makes ``jmd_egress_rsv`` count one new page and ask the pool for it in
+the next cycle, and the chain links that page behind the open one.
 
 jmd_ctx
 -------
