@@ -171,15 +171,17 @@ tree until placement.
 | `jmd_rot` | 266,309 | 34,038.2 | +717.6 ps | `synth-jmd_rot` |
 | `jmd_level`, stage 15 (one of 16) | 175,797 | 21,553.8 | +655.0 ps | `syn-stage` |
 | `jmd_soft` | 36,985 | 4,283.5 | +748.6 ps | `synth-jmd_soft` |
-| `jmd_egress` | 83,788 (4 macros) | 21,100.0 | +1328.8 ps | `synth-jmd_egress` |
+| `jmd_egress` | 84,359 (4 macros) | 21,133.7 | +1323.5 ps | `synth-jmd_egress` |
 | `jmd_top` glue | 2 | 0.5 | +2246.8 ps | `synth-glue` |
 | connections between units | 147 pairs | | 0 failing, worst +451.8 ps | `syn/ports.py` on the rows' timing reports |
 
-The `jmd_csr`, `jmd_ctx`, `jmd_jobq` and glue rows were synthesized from
-this tree. The other rows come from earlier runs of the same targets, on
-trees whose RTL of that unit differs from this one only in comments,
-formatting and simulation-only assertions (the `jmd_chst` and `jmd_sched`
-runs were repeated on one such tree with identical results). One
+The `jmd_csr`, `jmd_ctx`, `jmd_jobq`, `jmd_egress` and glue rows were
+synthesized from this tree, and the connections row was computed with the
+`jmd_egress` report of an earlier tree. The other rows come from earlier
+runs of the same targets, on trees whose RTL of that unit differs from this
+one only in comments, formatting and simulation-only assertions (the
+`jmd_chst` and `jmd_sched` runs were repeated on one such tree with
+identical results). One
 `make synth` of the whole list on this tree was started and stopped after
 two and a half hours, with `jmd_sqrd` unfinished, because the machine was
 shared with the layout runs. Counting stage 15, the largest, sixteen times,
