@@ -29,7 +29,7 @@ SYN_PARAMS_reduced_jmd_cmul := $(SYN_PARAMS_full_jmd_cmul)
 
 # Units and parts laid out from the reduced build. A unit of more than 40,000
 # cells in the reduced build is laid out as its submodules instead: jmd_egress
-# (about 47,000 cells), jmd_level (64,000), jmd_rot (73,000) and jmd_sqrd
+# (about 46,000 cells), jmd_level (64,000), jmd_rot (73,000) and jmd_sqrd
 # (91,000). jmd_sqrd_dp (75,000) is in turn laid out as its lane and adder
 # tree. jmd_egress and jmd_level hold no logic of their own around their
 # parts, and the logic that jmd_rot, jmd_sqrd and jmd_sqrd_dp hold around
