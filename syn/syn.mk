@@ -17,7 +17,8 @@ SYN_UNITS := jmd_csr jmd_ctx jmd_jobq jmd_sqrd jmd_chst jmd_sched jmd_ingress jm
 SYN_PARTS := jmd_rsqrt jmd_sqrd_scalar jmd_sqrd_ctrl jmd_sqrd_lane jmd_sqrd_tree jmd_sqrd_dp \
 	jmd_sqrd_wb jmd_sqrd_load jmd_sqrd_job jmd_sqrd_tag jmd_sqrd_matrix jmd_sqrd_operand \
 	jmd_sqrd_accum jmd_sqrd_result jmd_lvl jmd_lvl_cancel jmd_lvl_enumerate jmd_lvl_metric \
-	jmd_bmrg jmd_cmul jmd_page_pool jmd_egress_pack jmd_egress_out jmd_chst_bank jmd_chst_control \
+	jmd_bmrg jmd_cmul jmd_page_pool jmd_egress_pack jmd_egress_out jmd_egress_rsv jmd_egress_chain \
+	jmd_egress_store jmd_chst_bank jmd_chst_control \
 	jmd_chst_qh_store jmd_chst_row_store jmd_chst_soft_store jmd_rot_operand jmd_rot_sum
 SYN_PARAMS_full_jmd_level := STAGE 15
 SYN_PARAMS_full_jmd_lvl := STAGE 15
@@ -45,14 +46,14 @@ SYN_PARAMS_reduced_jmd_chst_row_upper := FIRST_STAGE 4 STAGES 4
 
 # Units and parts laid out from the reduced build. A unit of more than 40,000
 # cells in the reduced build is laid out as its parts instead: jmd_chst
-# (about 45,000 cells), jmd_egress (47,000), jmd_level (64,000), jmd_rot
+# (about 45,000 cells), jmd_egress (46,000), jmd_level (64,000), jmd_rot
 # (72,000) and jmd_sqrd (90,000), with jmd_sqrd_dp in turn laid out as its
 # parts. These units only connect their parts, so every cell of the reduced
 # build is in a part. jmd_page_pool takes the sizes of its instance in
 # jmd_egress.
 SYN_PNR_UNITS ?= jmd_ctx jmd_csr jmd_sched jmd_soft jmd_jobq jmd_ingress \
 	jmd_chst_control jmd_chst_qh_store jmd_chst_row_lower jmd_chst_row_upper jmd_chst_soft_store \
-	jmd_page_pool jmd_egress_pack jmd_egress_out \
+	jmd_egress_rsv jmd_egress_chain jmd_egress_store jmd_page_pool jmd_egress_pack jmd_egress_out \
 	jmd_rot_operand jmd_cmul jmd_rot_sum \
 	jmd_lvl_cancel jmd_lvl_enumerate jmd_lvl_metric jmd_bmrg \
 	jmd_rsqrt jmd_sqrd_scalar jmd_sqrd_ctrl jmd_sqrd_lane jmd_sqrd_tree jmd_sqrd_wb jmd_sqrd_load \

@@ -12,13 +12,13 @@ chain: timeout 1200
 smtbmc bitwuzla
 
 [script]
-rules: read_slang -D SYNTHESIS -D JMD_REDUCED -G CHAIN=0 --top egress_props jmd_pkg.sv jmd_ram_sp.sv jmd_ram_1r1w.sv jmd_rr_arb.sv jmd_page_pool.sv jmd_egress_pack.sv jmd_egress_out.sv jmd_egress.sv page_shadow.sv egress_props.sv
+rules: read_slang -D SYNTHESIS -D JMD_REDUCED -G CHAIN=0 --top egress_props jmd_pkg.sv jmd_ram_sp.sv jmd_ram_1r1w.sv jmd_rr_arb.sv jmd_page_pool.sv jmd_egress_pack.sv jmd_egress_out.sv jmd_egress_rsv.sv jmd_egress_chain.sv jmd_egress_store.sv jmd_egress.sv page_shadow.sv egress_props.sv
 # The unit takes its sizes from the package alone, so the chain task reads a
 # copy of the package with the sizes of chain_sizes.sed and stops unless all
 # four lines changed
 chain: exec -expect-return 0 -- sed -f chain_sizes.sed jmd_pkg.sv > chain_pkg.sv
 chain: exec -expect-stdout ^4$ -- diff jmd_pkg.sv chain_pkg.sv | grep -c '^>'
-chain: read_slang -D SYNTHESIS -D JMD_REDUCED -G CHAIN=1 --top egress_props chain_pkg.sv jmd_ram_sp.sv jmd_ram_1r1w.sv jmd_rr_arb.sv jmd_page_pool.sv jmd_egress_pack.sv jmd_egress_out.sv jmd_egress.sv page_shadow.sv egress_props.sv
+chain: read_slang -D SYNTHESIS -D JMD_REDUCED -G CHAIN=1 --top egress_props chain_pkg.sv jmd_ram_sp.sv jmd_ram_1r1w.sv jmd_rr_arb.sv jmd_page_pool.sv jmd_egress_pack.sv jmd_egress_out.sv jmd_egress_rsv.sv jmd_egress_chain.sv jmd_egress_store.sv jmd_egress.sv page_shadow.sv egress_props.sv
 # The packer is cut, so its words and their metadata are free, and so is
 # the LLR data read from the word RAM, which no page decision depends on
 cutpoint w:u_dut.wr_valid w:u_dut.wr_ctx w:u_dut.wr_meta w:u_dut.ram_rdata
@@ -37,6 +37,9 @@ rtl/common/jmd_rr_arb.sv
 rtl/jmd_page_pool.sv
 rtl/jmd_egress_pack.sv
 rtl/jmd_egress_out.sv
+rtl/jmd_egress_rsv.sv
+rtl/jmd_egress_chain.sv
+rtl/jmd_egress_store.sv
 rtl/jmd_egress.sv
 dv/formal/page_shadow.sv
 dv/formal/chain_sizes.sed

@@ -171,7 +171,7 @@ tree until placement.
 | `jmd_rot` | 266,309 | 34,038.2 | +717.6 ps | `synth-jmd_rot` |
 | `jmd_level`, stage 15 (one of 16) | 175,797 | 21,553.8 | +655.0 ps | `syn-stage` |
 | `jmd_soft` | 36,985 | 4,283.5 | +748.6 ps | `synth-jmd_soft` |
-| `jmd_egress` | 83,788 (4 macros) | 21,100.0 | +1328.8 ps | `synth-jmd_egress` |
+| `jmd_egress` | 84,359 (4 macros) | 21,133.7 | +1323.5 ps | `synth-jmd_egress` |
 | `jmd_top` glue | 2 | 0.5 | +2246.8 ps | `synth-glue` |
 | connections between units | 147 pairs | | 0 failing, worst +451.8 ps | `syn/ports.py` on the rows' timing reports |
 
