@@ -149,6 +149,8 @@ def draw(args):
         unit = os.path.basename(name)[:-3]
         if not name.endswith(".sv") or unit not in TESTS:
             continue
+        if args.unit and not unit.startswith(args.unit):
+            continue
         kind = "control" if unit in CONTROL else "datapath"
         for number, _ in candidates(f"rtl/{name}"):
             if (f"rtl/{name}", str(number)) not in taken:
@@ -158,12 +160,18 @@ def draw(args):
     with open(TABLE) as handle:
         numbers = [int(n) for n in re.findall(r"\bM(\d+)\b", handle.read())]
     next_id = max(numbers, default=0) + 1
-    for kind in ("control", "datapath"):
-        for entry in shuf(pools[kind], args.count // 2, f"{args.seed}-{kind}", args.build):
+    # A row that left the table is replaced from its own unit, of either kind
+    if args.unit:
+        draws = [(pools["control"] + pools["datapath"], args.count, f"{args.seed}-{args.unit}")]
+    else:
+        draws = [(pools[kind], args.count // 2, f"{args.seed}-{kind}") for kind in ("control", "datapath")]
+    for pool, count, seed in draws:
+        for entry in shuf(pool, count, seed, args.build):
             path, number = entry.rsplit(":", 1)
             text = open(path).read().splitlines()[int(number) - 1]
             operator, new = mutate(text)
             unit = os.path.basename(path)[:-3]
+            kind = "control" if unit in CONTROL else "datapath"
             rows.append({"id": f"M{next_id:02d}", "file": path, "line": number, "kind": kind,
                          "operator": operator, "old": text.strip(), "new": new.strip(),
                          "test": TESTS[unit], "result": "", "killed_by": "", "waiver": ""})
@@ -573,6 +581,7 @@ def main():
     drawer.add_argument("--count", type=int, default=30)
     drawer.add_argument("--seed", default="juvisy")
     drawer.add_argument("--build", default="build")
+    drawer.add_argument("--unit", help="draw only from the files of this unit, for example jmd_egress")
     runner = sub.add_parser("run")
     runner.add_argument("--build", default="build")
     runner.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))

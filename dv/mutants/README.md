@@ -8,7 +8,9 @@ there, and the RTL in `rtl/` is never edited.
 The first 30 rows were drawn once with `shuf` (`mutants.py draw`, half of them from
 control logic) and the table was committed before the first run. M02 and M23
 have left it since, because RTL edits removed their lines, and a later draw
-added M31 and M32 so that the table again holds 30 rows. A row leaves
+added M31 and M32 so that the table again holds 30 rows. M07 left when the
+egress page chains moved into their own part, and M33 replaced it, drawn from
+the same unit with `mutants.py draw --unit jmd_egress --count 1`. A row leaves
 the table only when it no longer builds or its line is gone, and its reason is
 then written below the header as a line starting with `# Left the table:`. A
 new draw only adds rows. When an RTL edit moves a line, the
