@@ -119,7 +119,9 @@ counts issued blocks per context to know ``seq``. It checks the block length
 against ``bank_info_t.len`` and raises ``o_len_fault`` instead of issuing
 past it. A QR job is granted when ``i_qr_ready`` is high, no grant was made in
 the last three cycles, the context is RUNNING, ``i_job_valid`` is set and the
-job's bank is FREE or DRAINING. The grant also sends ``o_bank_load``.
+job's bank is FREE or DRAINING. The grant leaves in the next cycle from
+registers, together with ``o_bank_load`` and the job's bank, sequence number,
+length and mode.
 
 jmd_ingress
 -----------
@@ -1021,44 +1023,56 @@ Group issue timing
 ~~~~~~~~~~~~~~~~~~
 
 A phase counter starts at 0 after reset and divides time into frames. Vectors
-issue at phase 0. Eligibility is sampled at phase 2, the slot account picks at
-phase 3, and the group starts at phase 0 if its context still runs and its
-group is still at the ingress head. The deficit and buckets are updated at
-phase 1. A context that started a group in the previous frame has no valid
-ingress head at phase 2, so we pick it speculatively. At phase 3 we work out
-its egress words for every group length, and at phase 0 the real length only
-selects one. A second pick without that context stands by, so a speculative
-pick that finds no group, no space or a bad length costs no frame.
+issue at phase 0, an even cycle. Eligibility is sampled at phase 1, the slot
+account picks at phase 2, and at phase 3 we decide to start the group if its
+context still runs and its group is still at the ingress head. The take, the
+read and its tag leave from registers at phase 0, and the deficit and buckets
+are updated in the same cycle. The vectors after a group's first are decided
+at phase 3 as well and read at phase 0.
 
-Two consequences for the neighbours follow. ``o_grp_take``, ``o_rd_valid``
-and ``o_rd_tag`` at a group start depend in the same cycle on
-``i_grp_valid``, ``i_grp_desc``, ``i_ctx_state`` and ``i_ctx_epoch`` of the
-chosen context, so those must come from registers. A context's head is
-ignored for the three cycles after its take, whatever ``i_grp_valid`` shows.
+A context that took a group at phase 0 has no valid ingress head at phase 1,
+so we pick it speculatively. At phase 2 we work out its egress words for every
+group length, and at phase 3 the real length only selects one. A second pick
+without that context stands by, so a speculative pick that finds no group, no
+space or a bad length costs no frame. The speculative check relies on the
+ingress refill. The ingress fetches the next head on the odd cycle after the
+take, so for a take at phase 0 ``i_grp_valid`` is low at phases 1 and 2 and
+shows the new head from phase 3, or stays low while no closed group waits.
+Were the take at phase 1, the head would only be back at the next phase 1,
+and one-vector groups of one context could no longer follow each other in
+consecutive frames.
+
+Every output of the issue side comes from a register, with one exception. A
+context can leave RUNNING and DRAINING in the cycle its read leaves, on a
+reset command or a fault, and ``jmd_ctx`` accepts no issue from a stopped
+context. ``o_rd_valid`` is therefore the read register gated by the live
+``i_ctx_state`` of the tag's context, and the rest of that group is dropped at
+the next phase 3. The take in that cycle still leaves, and the flush that
+follows the reset or fault cleans up after it.
 
 Egress reservation
 ~~~~~~~~~~~~~~~~~~
 
 The reservation leaves from registers. ``o_egr_rsv`` is high for one cycle
-at phase 1, the cycle after the group's start, with ``o_egr_rsv_ctx`` and
+at phase 1, the cycle after the take, with ``o_egr_rsv_ctx`` and
 ``o_egr_rsv_words`` of that group. ``i_egr_words_avail`` goes only into
 registers, so no path runs from an input of ``jmd_sched`` to the reservation
 outputs or from ``i_egr_words_avail`` to any output. ``jmd_egress`` shows a reservation in
-``o_words_avail`` two cycles after it sees it, which is after the phase 2
-sample of the next frame. We therefore correct that sample for the
-reservation in flight. The reserving context's value is lowered by the
-reserved words, which is exact, and every other context's value by 16 words
-for each page the reservation can take (``ceil(words / 16)``), which is an
-upper bound on the shared pages it removes. The correction only matters when
-a context is short of egress space. A group still starts at most once per
-frame and back-to-back one-vector groups issue in consecutive frames, so the
-issue rate does not change.
+``o_words_avail`` two cycles after it sees it, at phase 3, so the eligibility
+sample at phase 1, in the cycle of the reservation, misses it. We therefore
+correct that sample for the reservation in flight. The reserving context's
+value is lowered by the reserved words, which is exact, and every other
+context's value by 16 words for each page the reservation can take
+(``ceil(words / 16)``), which is an upper bound on the shared pages it
+removes. The correction only matters when a context is short of egress space.
+A group still starts at most once per frame and back-to-back one-vector groups
+issue in consecutive frames, so the issue rate does not change.
 
 A group runs to its end unless its context leaves RUNNING and DRAINING, in
 which case its remaining vectors are dropped at the next frame and the flush
-cleans up after them. ``o_ctx_busy[c]`` is high while a started group of
-``c`` has vectors left to issue. ``o_bank_drain`` follows the block's last
-vector by one cycle.
+cleans up after them. ``o_ctx_busy[c]`` is high from the cycle after the take
+while the group has vectors left, up to the read of its last vector.
+``o_bank_drain`` follows the block's last vector by one cycle.
 
 Length check
 ~~~~~~~~~~~~
@@ -1076,9 +1090,12 @@ QR grants
 ~~~~~~~~~
 
 The QR account picks every cycle among RUNNING contexts with a job whose bank
-is FREE or DRAINING, and the grant is checked again against the inputs of its
-own cycle. Grants are at least four cycles apart, and the context granted last
-is not requested again for three cycles, so that ``jmd_jobq`` and
-``jmd_chst`` have shown the grant. Because a job is charged only when it
+is FREE or DRAINING. The grant is checked again against the inputs of its
+own cycle and leaves from registers a cycle later, so ``jmd_jobq`` and
+``jmd_chst`` see it one cycle after the decision. Decisions are at least four
+cycles apart, and the context granted last is not requested again for three
+cycles. ``i_qr_ready`` falls two cycles after the grant leaves, before the
+next decision, and ``jmd_jobq`` and ``jmd_chst`` have shown the grant before
+the context is requested again. Because a job is charged only when it
 finishes, a context can receive its second job before its first one is
 charged. That debt is repaid from its later credit.

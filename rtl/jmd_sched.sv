@@ -2,13 +2,14 @@
 //
 // A free-running phase counter divides time into four-cycle frames, and one
 // vector issues at phase 0 of a frame. The next group is chosen while the
-// current one runs: eligibility is sampled at phase 2, the slot account picks
-// at phase 3 and the group starts at phase 0 after a last check against the
-// live ingress head and context state. The context that started a group in
-// the previous frame has no trustworthy ingress head yet, so it is picked
+// current one runs: eligibility is sampled at phase 1, the slot account picks
+// at phase 2 and the group is decided at phase 3 after a last check against
+// the live ingress head and context state, so that the take and the read
+// leave from registers at phase 0. The context that started a group in the
+// previous frame has no trustworthy ingress head at phase 1, so it is picked
 // speculatively and a second pick without it stands by for the case where it
 // turns out to have no group. QR jobs are picked every cycle from the QR
-// account and granted at most once every four cycles.
+// account, granted at most once every four cycles and sent out a cycle later.
 module jmd_sched
   import jmd_pkg::*;
 (
@@ -61,9 +62,10 @@ module jmd_sched
 
   localparam int PHASE_W = $clog2(FRAME);
   localparam logic [PHASE_W-1:0] PHASE_ISSUE = PHASE_W'(0);
-  localparam logic [PHASE_W-1:0] PHASE_ACCOUNT = PHASE_W'(1);
-  localparam logic [PHASE_W-1:0] PHASE_ELIGIBLE = PHASE_W'(2);
-  localparam logic [PHASE_W-1:0] PHASE_PICK = PHASE_W'(3);
+  localparam logic [PHASE_W-1:0] PHASE_ACCOUNT = PHASE_W'(0);
+  localparam logic [PHASE_W-1:0] PHASE_ELIGIBLE = PHASE_W'(1);
+  localparam logic [PHASE_W-1:0] PHASE_PICK = PHASE_W'(2);
+  localparam logic [PHASE_W-1:0] PHASE_START = PHASE_W'(3);
 
   localparam int TIER_W = SHARE_TIER_W;
   localparam int LLRS_W = $clog2(LLR_PER_VEC + 1);
@@ -148,7 +150,7 @@ module jmd_sched
   logic [GRP_LEN_W-1:0] start_len_r;
   logic start_blk_last_r;
   logic [EGR_GRP_W-1:0] start_words_r;
-  logic rsv_late_r;
+  logic rsv_r;
   logic [EGR_AVAIL_W-1:0] rsv_late_own;
   logic [EGR_AVAIL_W-1:0] rsv_late_other;
 
@@ -165,6 +167,9 @@ module jmd_sched
   logic issue_next;
   logic abort;
   vec_tag_t next_tag;
+  logic rd_valid_r;
+  logic [NUM_CTX-1:0] busy_r;
+  vec_tag_t rd_tag_r;
 
   // Outputs held a cycle
   logic drain_r;
@@ -192,6 +197,10 @@ module jmd_sched
   logic qr_grant_r;
   logic [CTX_W-1:0] qr_grant_ctx_r;
   logic [TIER_W-1:0] qr_grant_tier_r;
+  logic load_bank_r;
+  logic [SEQ_W-1:0] load_seq_r;
+  logic [BLK_LEN_W-1:0] load_len_r;
+  mode_t load_mode_r;
   logic qr_done_r;
   logic [CTX_W-1:0] qr_done_ctx_r;
   logic [QR_CYCLES_W-1:0] qr_done_cycles_r;
@@ -244,8 +253,8 @@ module jmd_sched
 
   // Egress space at the sample
   // jmd_egress shows a reservation two cycles after it sees it, and ours
-  // leaves at PHASE_ACCOUNT, so the sample at PHASE_ELIGIBLE misses the one
-  // in flight. The reserving context loses exactly its words. Any other
+  // leaves at PHASE_ELIGIBLE, so the sample in that cycle misses the one in
+  // flight. The reserving context loses exactly its words. Any other
   // context can lose the shared pages the reservation takes, at most one page
   // per 16 words, so we take those off as well.
   assign rsv_late_own = EGR_AVAIL_W'(start_words_r);
@@ -255,7 +264,7 @@ module jmd_sched
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
       logic [EGR_AVAIL_W-1:0] late;
-      late = !rsv_late_r ? '0 : (start_ctx_r == CTX_W'(c)) ? rsv_late_own : rsv_late_other;
+      late = !rsv_r ? '0 : (start_ctx_r == CTX_W'(c)) ? rsv_late_own : rsv_late_other;
       avail[c] = (i_egr_words_avail[c] > late) ? i_egr_words_avail[c] - late : '0;
     end
   end
@@ -393,8 +402,10 @@ module jmd_sched
     end
   end
 
-  // Group start. The speculative pick needs its real length checked here;
-  // the safe pick was checked in full at PHASE_ELIGIBLE.
+  // Group decision. The speculative pick needs its real length checked here;
+  // the safe pick was checked in full at PHASE_ELIGIBLE. The speculative
+  // context took at PHASE_ISSUE, and its ingress head is back by PHASE_START
+  // because takes leave on even cycles.
   assign spec_len = i_grp_desc[pick_ctx_r[PICK_SPEC]].len;
   assign spec_blk_last = i_grp_desc[pick_ctx_r[PICK_SPEC]].blk_last;
   assign safe_len = i_grp_desc[pick_ctx_r[PICK_SAFE]].len;
@@ -436,7 +447,7 @@ module jmd_sched
       : words_r[pick_ctx_r[PICK_SPEC]];
   assign pick_words[PICK_SAFE] = words_r[pick_ctx_r[PICK_SAFE]];
 
-  assign start = (phase_r == PHASE_ISSUE) && (cur_left_r == '0) && (spec_go || safe_go);
+  assign start = (phase_r == PHASE_START) && (cur_left_r == '0) && (spec_go || safe_go);
   assign start_ctx = spec_go ? pick_ctx_r[PICK_SPEC] : pick_ctx_r[PICK_SAFE];
   assign start_tier = spec_go ? pick_tier_r[PICK_SPEC] : pick_tier_r[PICK_SAFE];
   assign start_len = spec_go ? spec_len : safe_len;
@@ -447,8 +458,8 @@ module jmd_sched
   // Group in progress. A context that stops running in mid-group loses the
   // rest of the group, which its flush will discard anyway.
   assign cur_runs = state_runs(i_ctx_state[cur_tag_r.ctx]);
-  assign issue_next = (phase_r == PHASE_ISSUE) && (cur_left_r != '0) && cur_runs;
-  assign abort = (phase_r == PHASE_ISSUE) && (cur_left_r != '0) && !cur_runs;
+  assign issue_next = (phase_r == PHASE_START) && (cur_left_r != '0) && cur_runs;
+  assign abort = (phase_r == PHASE_START) && (cur_left_r != '0) && !cur_runs;
 
   always_comb begin
     next_tag           = cur_tag_r;
@@ -473,20 +484,47 @@ module jmd_sched
     end
   end
 
-  assign o_rd_valid = start || issue_next;
-  assign o_rd_tag = start ? start_tag : next_tag;
-  assign o_grp_take = start;
-  assign o_grp_take_ctx = start_ctx;
-  assign o_egr_rsv = start_r;
+  // Reads leave a cycle after the decision
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_valid_r <= 1'b0;
+      rd_tag_r   <= '0;
+    end else begin
+      rd_valid_r <= start || issue_next;
+      if (start || issue_next) begin
+        rd_tag_r <= start ? start_tag : next_tag;
+      end
+    end
+  end
+
+  // A context can leave RUNNING and DRAINING in the cycle its read leaves,
+  // on a reset command or a fault we cannot see coming. We drop the read
+  // then, because jmd_ctx takes no issue from a stopped context. This is the
+  // one path from an input to an output of the issue side, and the group's
+  // other vectors are dropped at the next decision.
+  assign o_rd_valid = rd_valid_r && state_runs(i_ctx_state[rd_tag_r.ctx]);
+  assign o_rd_tag = rd_tag_r;
+  assign o_grp_take = start_r;
+  assign o_grp_take_ctx = start_ctx_r;
+  assign o_egr_rsv = rsv_r;
   assign o_egr_rsv_ctx = start_ctx_r;
   assign o_egr_rsv_words = start_words_r;
 
-  always_comb begin
-    o_ctx_busy = '0;
-    o_ctx_busy[cur_tag_r.ctx] = cur_left_r != '0;
+  // Busy follows the reads, a cycle behind the group in progress
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        busy_r[c] <= (cur_tag_r.ctx == CTX_W'(c)) && (cur_left_r != '0);
+      end
+    end
   end
 
-  // Start bookkeeping and the egress reservation, applied at PHASE_ACCOUNT
+  assign o_ctx_busy = busy_r;
+
+  // Start bookkeeping at PHASE_ACCOUNT, as the take leaves, and the egress
+  // reservation a cycle later
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       start_r          <= 1'b0;
@@ -495,12 +533,12 @@ module jmd_sched
       start_len_r      <= '0;
       start_blk_last_r <= 1'b0;
       start_words_r    <= '0;
-      rsv_late_r       <= 1'b0;
+      rsv_r            <= 1'b0;
       spec_valid_r     <= 1'b0;
       spec_ctx_r       <= '0;
     end else begin
-      start_r    <= start;
-      rsv_late_r <= start_r;
+      start_r <= start;
+      rsv_r   <= start_r;
       if (start) begin
         start_ctx_r      <= start_ctx;
         start_tier_r     <= start_tier;
@@ -509,7 +547,7 @@ module jmd_sched
         start_words_r    <= start_words;
         spec_ctx_r       <= start_ctx;
       end
-      if (phase_r == PHASE_ISSUE) begin
+      if (phase_r == PHASE_START) begin
         spec_valid_r <= start;
       end
     end
@@ -655,6 +693,10 @@ module jmd_sched
       qr_grant_r       <= 1'b0;
       qr_grant_ctx_r   <= '0;
       qr_grant_tier_r  <= '0;
+      load_bank_r      <= 1'b0;
+      load_seq_r       <= '0;
+      load_len_r       <= '0;
+      load_mode_r      <= '0;
       qr_done_r        <= 1'b0;
       qr_done_ctx_r    <= '0;
       qr_done_cycles_r <= '0;
@@ -671,27 +713,31 @@ module jmd_sched
       if (qr_grant) begin
         qr_hold_r     <= QR_HOLD_W'(QR_GAP - 1);
         qr_last_ctx_r <= qr_pick_ctx_r;
+        load_bank_r   <= i_job[qr_pick_ctx_r].bank;
+        load_seq_r    <= i_job[qr_pick_ctx_r].seq;
+        load_len_r    <= i_job_len[qr_pick_ctx_r];
+        load_mode_r   <= i_job[qr_pick_ctx_r].mode;
       end else if (qr_hold_r != '0) begin
         qr_hold_r <= qr_hold_r - 1'b1;
       end
     end
   end
 
-  assign o_qr_grant = qr_grant;
-  assign o_qr_grant_ctx = qr_pick_ctx_r;
-  assign o_bank_load = qr_grant;
-  assign o_bank_load_ctx = qr_pick_ctx_r;
-  assign o_bank_load_bank = i_job[qr_pick_ctx_r].bank;
-  assign o_bank_load_seq = i_job[qr_pick_ctx_r].seq;
-  assign o_bank_load_len = i_job_len[qr_pick_ctx_r];
-  assign o_bank_load_mode = i_job[qr_pick_ctx_r].mode;
+  // Grants leave a cycle after the decision
+  assign o_qr_grant = qr_grant_r;
+  assign o_qr_grant_ctx = qr_grant_ctx_r;
+  assign o_bank_load = qr_grant_r;
+  assign o_bank_load_ctx = qr_grant_ctx_r;
+  assign o_bank_load_bank = load_bank_r;
+  assign o_bank_load_seq = load_seq_r;
+  assign o_bank_load_len = load_len_r;
+  assign o_bank_load_mode = load_mode_r;
 
 `ifndef SYNTHESIS
   logic [FRAME-2:0] issue_hist_r;
   logic [QR_GAP-2:0] grant_hist_r;
   bank_state_e issue_bank_state;
   logic [SEQ_W-1:0] issue_bank_seq;
-  logic issue_ctx_runs;
   logic [EGR_GRP_W-1:0] rsv_words_want;
   bank_state_e grant_bank_state;
 
@@ -707,14 +753,13 @@ module jmd_sched
 
   assign issue_bank_state = i_bank_info[o_rd_tag.ctx][o_rd_tag.bank].state;
   assign issue_bank_seq = i_bank_info[o_rd_tag.ctx][o_rd_tag.bank].seq;
-  assign issue_ctx_runs = state_runs(i_ctx_state[o_rd_tag.ctx]);
   assign rsv_words_want = group_words(
       i_grp_desc[o_grp_take_ctx].len,
       vector_llrs(
           i_bank_info[o_grp_take_ctx][o_rd_tag.bank].mode.nt,
           i_bank_info[o_grp_take_ctx][o_rd_tag.bank].mode.mod)
   );
-  assign grant_bank_state = i_bank_info[o_qr_grant_ctx][i_job[o_qr_grant_ctx].bank].state;
+  assign grant_bank_state = i_bank_info[o_bank_load_ctx][o_bank_load_bank].state;
 
   a_issue_at_phase0 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_valid |-> phase_r == PHASE_ISSUE);
@@ -726,9 +771,6 @@ module jmd_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_rd_valid |-> issue_bank_state == BANK_READY && issue_bank_seq == o_rd_tag.seq
       && o_rd_tag.bank == o_rd_tag.seq[0]);
-
-  a_issue_running :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_valid |-> issue_ctx_runs);
 
   a_take_has_group :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -755,10 +797,15 @@ module jmd_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (cur_left_r != '0 || start) |-> !i_ctx_flush[start ? start_ctx : cur_tag_r.ctx]);
 
+  a_no_flush_at_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_valid_r |-> !i_ctx_flush[rd_tag_r.ctx]);
+
+  // The job queue and the QR engine must still offer the job when the
+  // registered grant reaches them
   a_grant_rules :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_qr_grant |-> i_qr_ready && i_job_valid[o_qr_grant_ctx]
-      && i_ctx_state[o_qr_grant_ctx] == CTX_RUNNING
+      o_qr_grant |-> i_qr_ready && o_bank_load_bank == i_job[o_qr_grant_ctx].bank
+      && o_bank_load_seq == i_job[o_qr_grant_ctx].seq
       && (grant_bank_state == BANK_FREE || grant_bank_state == BANK_DRAINING));
 
   a_grant_spacing :

@@ -218,7 +218,7 @@ module tb_sched;
   int qr_log[$];
   int frame_single[$];
   longint frame_next;
-  bit [2:0] elig_hist[N];
+  bit [3:0] elig_hist[N];
   int missed;
   bit check_missed;
 
@@ -392,11 +392,11 @@ module tb_sched;
     end
 
     // A frame start without an issue while a context was eligible over the
-    // three cycles the DUT looks at is a missed slot
+    // three cycles before it, which the DUT looks at, is a missed slot
     any_eligible = 1'b0;
     for (int c = 0; c < N; c++) begin
-      elig_hist[c] = {elig_hist[c][1:0], eligible_now(c)};
-      if (elig_hist[c] == 3'b111) begin
+      elig_hist[c] = {elig_hist[c][2:0], eligible_now(c)};
+      if (elig_hist[c][3:1] == 3'b111) begin
         any_eligible = 1'b1;
       end
     end
@@ -483,7 +483,9 @@ module tb_sched;
         ing_blk[c]++;
         ing_off[c] = 0;
       end
-      ing_hide[c] = int'(rand_below(4)) + 1;
+      // Takes leave on even cycles, so the ingress shows the next head, or
+      // none, from the third cycle after the take
+      ing_hide[c] = int'(rand_below(3)) + 1;
       ing_stale[c] = cfg_hide_stale && rand_below(2) == 1;
       ing_stale_desc[c] = head;
     end

@@ -121,7 +121,7 @@ vector completions), the test says so in its output.
 | the same, lengths not multiples of 16 | 3 points | 0.66 points worst (5.1% of the share) | `test-top-iso_fairness_odd` (`measure-isolation`) |
 | committed 25% against 15 flooding contexts, every 16,384-cycle window | at least 25% | 25.24% worst window, 25.59% overall | `test-top-iso_committed` (`measure-isolation`) |
 | committed 25% beside a context of one-vector blocks (a QR job per vector) | at least 25% of slots and of QR time | 75.83% of slots in the worst window, 49.23% of QR time over the run | `test-top-iso_qr_share` (`measure-isolation`) |
-| group issue to last LLR beat, K 16, alone | 400 cycles | 346 (QPSK), 348 (64QAM, Nt 8) cycles worst over 8 groups, seeds 1 and 2 (356 and 357 from the last sample beat) | `test-top-latency` |
+| group issue to last LLR beat, K 16, alone | 400 cycles | 346 (QPSK), 348 (64QAM, Nt 8) cycles worst over 8 groups, seed 1 (356 and 358 from the last sample beat) | `test-top-latency` |
 | the same with the 15 other contexts backlogged | 400 cycles | 348 cycles worst over all 983 groups of the 16 contexts, seeds 1 and 2 | `test-top-iso_latency_loaded` |
 | sorted QR, 16 x 8 with write-back | 384 cycles | 351 cycles worst | `test-sqrd-full` |
 | level stage latency (lvl and bmrg) | 18 cycles | 16 cycles (15 in the reduced build) | `test-lvl` |
@@ -166,7 +166,7 @@ tree until placement.
 | `jmd_jobq` | 48,246 (10 macros) | 9,372.7 | +1296.7 ps | `synth-jmd_jobq` |
 | `jmd_sqrd` | 336,930 | 43,847.8 | +493.4 ps | `synth-jmd_sqrd` |
 | `jmd_chst` | 117,890 (23 macros) | 52,035.2 | +1361.4 ps | `synth-jmd_chst` |
-| `jmd_sched` | 43,406 | 5,041.6 | +1241.6 ps | `synth-jmd_sched` |
+| `jmd_sched` | 45,469 | 5,348.8 | +944.8 ps | `synth-jmd_sched` |
 | `jmd_ingress` | 37,812 (17 macros) | 52,097.0 | +910.6 ps | `synth-jmd_ingress` |
 | `jmd_rot` | 266,309 | 34,038.2 | +717.6 ps | `synth-jmd_rot` |
 | `jmd_level`, stage 15 (one of 16) | 175,797 | 21,553.8 | +655.0 ps | `syn-stage` |
@@ -175,11 +175,11 @@ tree until placement.
 | `jmd_top` glue | 2 | 0.5 | +2246.8 ps | `synth-glue` |
 | connections between units | 147 pairs | | 0 failing, worst +451.8 ps | `syn/ports.py` on the rows' timing reports |
 
-The `jmd_csr`, `jmd_ctx`, `jmd_jobq` and glue rows were synthesized from
-this tree. The other rows come from earlier runs of the same targets, on
+The `jmd_csr`, `jmd_ctx`, `jmd_jobq`, `jmd_sched` and glue rows were
+synthesized from this tree. The other rows come from earlier runs of the same targets, on
 trees whose RTL of that unit differs from this one only in comments,
-formatting and simulation-only assertions (the `jmd_chst` and `jmd_sched`
-runs were repeated on one such tree with identical results). The `jmd_chst`
+formatting and simulation-only assertions (the `jmd_chst` run was repeated
+on one such tree with identical results). The `jmd_chst`
 and `jmd_rot` rows predate the split of those units into parts, which moved
 their logic into submodules without changing it. In the reduced build that
 split took `synth-reduced-jmd_chst` from 44,263 to 45,015 cells and
@@ -331,6 +331,15 @@ feature, with its reason.
   written as a proof (`make formal-chain`) but was undecided after 3,600 s,
   so it is checked only by simulation assertions, and the chain proofs assume
   that a page is taken only while the pool offers one.
+- `jmd_sched` keeps one path from an input to an output, from `i_ctx_state`
+  to `o_rd_valid` (`synth-jmd_sched` lists it as its only feedthrough). Reads
+  leave from a register a cycle after they are decided, and a reset command
+  or a fault can stop the context in that cycle. `jmd_ctx` takes no issue
+  from a stopped context, so the read is gated by the live state. The path
+  goes away only if `jmd_ctx` accepts an issue in the cycle after its state
+  leaves RUNNING and DRAINING. Until then `syn/ports.py` fails the
+  connections of `o_rd_valid` to `jmd_ingress` and `jmd_ctx` once their
+  timing logs are given.
 - Mutants M24 and M28 are shown equivalent by a SymbiYosys proof and a Yosys
   netlist comparison, not by eqy, which did not finish on these modules.
   M18 and M30 are waived because their saturation bounds are never reached.
