@@ -218,9 +218,10 @@ Findings
        next turn of the credit round robin.
      - ``test-sched`` clears the ``RATE`` of a context at 25% and weight 1
        among 15 flooding contexts of weight 16, eight times, and passes with
-       824 cycles at worst against the bound of 1,152. The top-level test is
-       ``test-top-rate_removed``, written from the interface specification
-       and not run here.
+       824 cycles at worst against the bound of 1,152.
+       ``test-top-rate_removed`` does the same through ``jmd_top`` and
+       passes, 566 cycles at worst in the full build (bound 1,152) and 189 in
+       the reduced build (bound 384).
    * - 28
      - The committed-slot guarantee held only while the committed shares
        added up to at most 75%. At about 98% a context committed to 25% got
@@ -236,10 +237,11 @@ Findings
      - ``test-csr`` checks the refusals at and past the bound, in DISABLED
        and RUNNING, and the interrupt, and passes. ``test-sched`` commits all
        16 contexts with the sum at 512 (one at 25%) and passes, every context
-       at least 0.12 points above its share in its worst window. The
-       top-level tests are ``test-top-iso_committed_all`` and
-       ``test-top-rate_refused``, written from the interface specification
-       and not run here.
+       at least 0.12 points above its share in its worst window.
+       ``test-top-iso_committed_all`` commits every context with the sum at
+       512 and passes, each context at 1.009 of its rate or more in its worst
+       window. ``test-top-rate_refused`` checks the refusals, the register
+       left unchanged, ``EVENT.RATE_ERR`` and ``o_irq``, and passes.
    * - 29
      - The egress reservation of ``jmd_sched`` was combinational from the
        ingress head and the context state, so a path ran from ``jmd_ingress``
@@ -251,11 +253,21 @@ Findings
        ``syn/ports.py`` lists every feedthrough and fails a connection whose
        paths do not start and end at a register or macro.
      - ``test-sched`` checks every reservation one cycle after its take and
-       passes. ``syn/ports.py`` on the timing logs of ``make
-       synth-jmd_sched`` and ``make synth-jmd_egress`` passes: 4
-       connections, none failing, none with a feedthrough. It lists 28 other
-       feedthroughs of ``jmd_sched`` (``o_rd_valid``, ``o_rd_tag``,
-       ``o_grp_take``, ``o_qr_grant`` and ``o_bank_load`` with its fields),
-       which the same check fails once the logs of ``jmd_ingress``,
-       ``jmd_ctx``, ``jmd_jobq`` and ``jmd_chst`` are given too. Those units
-       were not synthesized here.
+       passes. The group take, sample read, QR grant and bank load leave
+       from registers too, decided a phase earlier so that reads stay on
+       even cycles. ``make synth-jmd_sched`` lists one feedthrough left,
+       ``i_ctx_state`` to ``o_rd_valid`` (listed in the README), and
+       ``make synth-jmd_egress`` none.
+   * - 30
+     - The port budgets charged the neighbouring flip-flop's clock to output
+       as 65 ps, the liberty figure of DFFHQNx1, but synthesis maps flip-flops
+       to DFFHQx4, which shows 100.8 ps at the slow corner. Every input path
+       of every unit was timed 36 ps too optimistic.
+     - minor
+     - The SDC charges 101 ps and names the path report it comes from, and
+       ``syn/ports.py`` uses the same figure. Every unit had at least
+       +493 ps of setup slack before, so no path can turn negative by 36 ps.
+     - ``make synth-jmd_sched``, ``make synth-jmd_egress`` and
+       ``make synth-jmd_csr`` ran with the new budget, all with positive
+       slack. The other units are timed with it in the next ``make synth``
+       and ``make pnr``.
