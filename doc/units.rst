@@ -238,9 +238,14 @@ Each context has a channel buffer of ``HBUF_BEATS`` beats. As soon as a
 descriptor is read, its channel block is fetched into the buffer, and the job
 is offered (``o_job_valid``) when the whole block has arrived. The job carries
 the mode bound at the descriptor read, the context epoch, its sequence number
-(descriptors counted from 0 after enable) and ``bank = seq[0]``. A grant
-hands the job to ``jmd_sqrd`` (see below), and the buffer is refilled with the
-next block after ``i_hbuf_free``. Buffer beat 0 is the block's first 16
+(descriptors counted from 0 after enable) and ``bank = seq[0]``. The offer
+follows the context state with one cycle of delay, so it rises in the
+second RUNNING cycle and can stay high for one cycle after the context has
+left RUNNING. ``jmd_sched`` checks the state itself before it grants, so that
+cycle is never acted on. The offer counts in ``o_ctx_busy`` until one cycle
+after the context enters DRAINING. A grant hands the job to ``jmd_sqrd`` (see
+below), and the buffer is refilled with the next block after
+``i_hbuf_free``. Buffer beat 0 is the block's first 16
 bytes, so the noise variance is in bits 31:0 of beat 0. ``o_ring_cons`` keeps
 its value through the flush and is cleared at the end of the first cycle in
 which the context is DISABLED.
@@ -249,6 +254,10 @@ The read master ``jmd_axi_rd`` takes a context's read only while the
 context's count of reads is below ``i_axi_limit`` of the same cycle. A read
 counts from the cycle it is taken up to and including the cycle after its
 last beat is accepted, because the beat passes one register first.
+``o_quiesced`` is a registered idle flag gated by ``i_quiesce`` of the same
+cycle. It is the one path from an input to an output of ``jmd_jobq``, kept
+because ``STATUS.QUIESCED`` must fall in the cycle ``CTRL.QUIESCE`` is
+cleared and ``jmd_csr`` reads the flag as it is.
 
 jmd_sqrd
 --------

@@ -154,6 +154,7 @@ module jmd_jobq_ctx
   // Context condition
   logic                    faulted_r;
   logic                    running;
+  logic                    running_r;
   logic                    reading;
   logic                    resetting;
   logic                    beat_take;
@@ -409,8 +410,19 @@ module jmd_jobq_ctx
   end
 
   // Job
+  // The offer follows the state a cycle late, so it can outlast RUNNING by one
+  // cycle. jmd_sched checks the state itself before it grants, so that cycle
+  // is never acted on.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      running_r <= 1'b0;
+    end else begin
+      running_r <= running;
+    end
+  end
+
   assign o_job_full = buf_state_r == BUF_FULL;
-  assign o_job_valid = o_job_full && running && !faulted_r;
+  assign o_job_valid = o_job_full && running_r && !faulted_r;
   assign o_job.ctx = CTX_W'(CTX);
   assign o_job.epoch = slot_epoch_r[head_r];
   assign o_job.seq = slot_seq_r[head_r];
@@ -418,8 +430,8 @@ module jmd_jobq_ctx
   assign o_job.mode = slot_mode_r[head_r];
   assign o_job_len = slot_len_r[head_r];
   // A draining context never gets its offered job granted, so the offer alone
-  // must not hold up the drain.
-  assign o_hold = (o_job_valid && i_state != CTX_DRAINING) || buf_state_r == BUF_HELD;
+  // must not hold up the drain. The offer drops one cycle into DRAINING.
+  assign o_hold = o_job_valid || buf_state_r == BUF_HELD;
 
 `ifndef SYNTHESIS
   a_grant_offered :
@@ -436,6 +448,8 @@ module jmd_jobq_ctx
       desc_arrive |-> slot_state_r[i_beat_slot] == SLOT_READING);
   a_job_grant_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_grant |-> o_job_full);
+  a_job_grant_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_grant |-> $past(running));
   a_free_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hbuf_free |-> buf_state_r == BUF_HELD);
   a_desc_addr :
