@@ -726,12 +726,13 @@ jmd_soft
 
 ``o_vec.llr[n]`` is LLR ``n`` of the vector in stream order, the rest zero.
 
-``jmd_soft`` reads the soft store in the cycle of ``i_valid``, with
-``o_soft_rd_last`` equal to ``i_tag.blk_last``, and keeps the parameters it
-gets in the next cycle. The valid survivors must be sorted by metric, as the
+``jmd_soft`` reads the soft store from registers one cycle after
+``i_valid``, with ``o_soft_rd_last`` equal to ``i_tag.blk_last``, and keeps
+the parameters it gets in the cycle after the read. Each survivor's distance
+to the decision waits one cycle for the scale to arrive. The valid survivors must be sorted by metric, as the
 level chain delivers them, since the distance of a counter-hypothesis to the
 decision is taken as unsigned. Only ``perm[k]`` for ``k < Nt`` is used, and a
-user that none of them names gets zero LLRs. The latency is exactly 8
+user that none of them names gets zero LLRs. The latency is exactly 9
 cycles.
 
 jmd_egress
@@ -961,7 +962,7 @@ step                             cycles
 issue to sample word (ingress)   4
 rotation                         11
 level stage, each of NUM_LEVELS  18
-soft output                      8
+soft output                      9
 egress write to first beat       6
 ================================ ======
 

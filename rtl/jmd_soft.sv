@@ -26,7 +26,7 @@ module jmd_soft
     output soft_vec_t o_vec
 );
 
-  localparam int LATENCY = 8;
+  localparam int LATENCY = 9;
   localparam int LANES = K_PER_CYCLE;
   localparam int LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
   localparam int DIM_BITS = BITS_MAX / 2;
@@ -72,7 +72,12 @@ module jmd_soft
 
   logic      [      LATENCY:1]                             phase_r;
   logic                                                    beat_any;
+  logic                                                    soft_rd_r;
+  logic                                                    soft_rd_bank_r;
+  logic                                                    soft_rd_last_r;
+  logic      [      CTX_W-1:0]                             soft_rd_ctx_r;
   vec_tag_t                                                tag_r;
+  vec_tag_t                                                map_tag_r;
   vec_tag_t                                                out_tag_r;
   soft_par_t                                               par_r;
   mod_e                                                    beat_mod;
@@ -83,6 +88,7 @@ module jmd_soft
 
   // Magnitude lanes
   logic      [   METRIC_W-1:0]                             dist_r         [LANES];
+  logic      [   METRIC_W-1:0]                             dist_wait_r    [LANES];
   logic      [  SCALE_M_W-1:0]                             scale_m;
   logic      [     PART_W-1:0]                             part_lo_r      [LANES];
   logic      [     PART_W-1:0]                             part_hi_r      [LANES];
@@ -124,11 +130,27 @@ module jmd_soft
 
   assign beat_any = i_valid || |phase_r[3:1];
 
-  // Soft store read
-  assign o_soft_rd = i_valid;
-  assign o_soft_rd_ctx = i_tag.ctx;
-  assign o_soft_rd_bank = i_tag.bank;
-  assign o_soft_rd_last = i_tag.blk_last;
+  // Soft store read, a cycle after i_valid
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      soft_rd_r <= 1'b0;
+    end else begin
+      soft_rd_r <= i_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      soft_rd_ctx_r  <= i_tag.ctx;
+      soft_rd_bank_r <= i_tag.bank;
+      soft_rd_last_r <= i_tag.blk_last;
+    end
+  end
+
+  assign o_soft_rd = soft_rd_r;
+  assign o_soft_rd_ctx = soft_rd_ctx_r;
+  assign o_soft_rd_bank = soft_rd_bank_r;
+  assign o_soft_rd_last = soft_rd_last_r;
 
   // Decision and frame state
   always_comb begin
@@ -145,19 +167,23 @@ module jmd_soft
       decision_r <= decision;
       best_metric_r <= best_metric;
     end
-    if (phase_r[1]) begin
+    if (phase_r[2]) begin
       par_r <= i_soft_rd_data;
     end
     if (phase_r[4]) begin
-      out_tag_r <= tag_r;
+      map_tag_r <= tag_r;
+    end
+    if (phase_r[8]) begin
+      out_tag_r <= map_tag_r;
     end
   end
 
   // Magnitude lanes
   // Beat b's survivors are at the lane input in cycle b and their
-  // magnitudes land in mag_r at the end of cycle b + 3. The list is sorted,
-  // so the distance to the decision is never negative.
-  assign scale_m = phase_r[1] ? i_soft_rd_data.scale_m : par_r.scale_m;
+  // magnitudes land in mag_r at the end of cycle b + 4. Each distance waits a
+  // cycle, because the scale only comes back from the store in cycle 2. The
+  // list is sorted, so the distance to the decision is never negative.
+  assign scale_m = phase_r[2] ? i_soft_rd_data.scale_m : par_r.scale_m;
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -165,19 +191,22 @@ module jmd_soft
         dist_r[lane] <= i_surv[lane].metric - best_metric;
       end
       if (|phase_r[4:1]) begin
-        part_lo_r[lane] <= PART_W'(dist_r[lane][SPLIT-1:0]) * PART_W'(scale_m);
-        part_hi_r[lane] <= PART_W'(dist_r[lane][METRIC_W-1:SPLIT]) * PART_W'(scale_m);
+        dist_wait_r[lane] <= dist_r[lane];
       end
       if (|phase_r[5:2]) begin
+        part_lo_r[lane] <= PART_W'(dist_wait_r[lane][SPLIT-1:0]) * PART_W'(scale_m);
+        part_hi_r[lane] <= PART_W'(dist_wait_r[lane][METRIC_W-1:SPLIT]) * PART_W'(scale_m);
+      end
+      if (|phase_r[6:3]) begin
         prod_r[lane] <= PROD_W'(part_lo_r[lane]) + (PROD_W'(part_hi_r[lane]) << SPLIT);
       end
       for (int b = 0; b < FRAME; b++) begin
-        if (phase_r[b+3]) begin
+        if (phase_r[b+4]) begin
           mag_r[b*LANES+lane] <= round_mag(prod_r[lane], scale_s_r);
         end
       end
     end
-    if (|phase_r[5:2]) begin
+    if (|phase_r[6:3]) begin
       scale_s_r <= par_r.scale_s;
     end
   end
@@ -228,7 +257,7 @@ module jmd_soft
   // The last sorted stream naming a user wins, as a repeated entry would in
   // a plain scatter. A user named by no stream gets zero LLRs.
   always_ff @(posedge i_clk) begin
-    if (phase_r[2]) begin
+    if (phase_r[3]) begin
       for (int user = 0; user < NT_MAX; user++) begin
         user_hit_r[user]  <= 1'b0;
         stream_of_r[user] <= '0;
@@ -322,7 +351,7 @@ module jmd_soft
   end
 
   always_ff @(posedge i_clk) begin
-    if (phase_r[7]) begin
+    if (phase_r[8]) begin
       llr_r <= llr;
     end
   end

@@ -5,7 +5,7 @@ module tb_soft;
   timeunit 1ns; timeprecision 10ps;
 
   localparam int FRAMES = 20000;
-  localparam int LATENCY = 8;
+  localparam int LATENCY = 9;
   localparam int LANES = K_PER_CYCLE;
   localparam logic [METRIC_W-1:0] METRIC_TOP = '1;
 
@@ -67,6 +67,8 @@ module tb_soft;
   int                          gap;
   logic                        rd_seen;
   soft_par_t                   rd_par;
+  logic                        head_seen;
+  vec_tag_t                    head_tag_r;
 
   initial clk = 1'b0;
   always #1.25 clk = !clk;
@@ -281,14 +283,17 @@ module tb_soft;
     end
   end
 
-  // Soft store: the parameters come back one cycle after the read and are
-  // random at every other time, so the unit must capture them.
+  // Soft store: the read comes one cycle after the frame head, and the
+  // parameters come back one cycle after the read and are random at every
+  // other time, so the unit must capture them.
   always @(posedge clk) begin
-    cycle   <= cycle + 1;
-    rd_seen <= soft_rd;
-    if (soft_rd) begin
-      if (!valid_in || soft_rd_ctx != tag_in.ctx || soft_rd_bank != tag_in.bank ||
-          soft_rd_last != tag_in.blk_last) begin
+    cycle      <= cycle + 1;
+    rd_seen    <= soft_rd;
+    head_seen  <= rst_n && valid_in;
+    head_tag_r <= tag_in;
+    if (rst_n && soft_rd) begin
+      if (!head_seen || soft_rd_ctx != head_tag_r.ctx || soft_rd_bank != head_tag_r.bank ||
+          soft_rd_last != head_tag_r.blk_last) begin
         fail("soft store read does not match the frame");
       end
       rd_par <= par;
@@ -337,8 +342,9 @@ module tb_soft;
     end
 
   initial begin
-    cycle   = 0;
-    rd_seen = 1'b0;
+    cycle     = 0;
+    rd_seen   = 1'b0;
+    head_seen = 1'b0;
   end
 
 endmodule
