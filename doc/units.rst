@@ -729,11 +729,11 @@ jmd_soft
 ``jmd_soft`` reads the soft store from registers one cycle after
 ``i_valid``, with ``o_soft_rd_last`` equal to ``i_tag.blk_last``, and keeps
 the parameters it gets in the cycle after the read. Each survivor's distance
-to the decision waits one cycle for the scale to arrive. The valid survivors must be sorted by metric, as the
-level chain delivers them, since the distance of a counter-hypothesis to the
-decision is taken as unsigned. Only ``perm[k]`` for ``k < Nt`` is used, and a
-user that none of them names gets zero LLRs. The latency is exactly 9
-cycles.
+to the decision waits one cycle for the scale to arrive. The valid survivors
+must be sorted by metric, as the level chain delivers them, since the distance
+of a counter-hypothesis to the decision is taken as unsigned. Only ``perm[k]``
+for ``k < Nt`` is used, and a user that none of them names gets zero LLRs. The
+latency is exactly 9 cycles.
 
 jmd_egress
 ----------
