@@ -73,16 +73,16 @@ The runs themselves (log, exit status and coverage data of each test) are in
 Results
 -------
 
-Measured by ``make coverage`` on the current tree. All 29 tests of
+Measured by ``make coverage`` on the current tree. All 57 tests of
 ``TOP_TESTS`` passed, so the data of every one is merged, and the target
 passed.
 
 ======================================== ===================== =====================
 figure                                   lines                 branches
 ======================================== ===================== =====================
-each statement once, after exclusions    98.90 % (2343/2369)   98.16 % (959/977)
-each parameterization, after exclusions  98.71 % (2304/2334)   95.84 % (2880/3005)
-each parameterization, no exclusions     77.87 % (2541/3263)   93.82 % (3130/3336)
+each statement once, after exclusions    98.85 % (2397/2425)   99.01 % (1003/1013)
+each parameterization, after exclusions  98.61 % (2056/2085)   96.21 % (2641/2745)
+each parameterization, no exclusions     75.77 % (2255/2976)   93.95 % (2871/3056)
 ======================================== ===================== =====================
 
 The first row is the one held against the 90 % target. The last row is what
@@ -104,37 +104,49 @@ file                         lines                branches
 ``jmd_axi_rd.sv``            100.00 % (31/31)     96.67 % (29/30)
 ``jmd_bitonic_merge.sv``     100.00 % (2/2)       100.00 % (2/2)
 ``jmd_bmrg.sv``              100.00 % (55/55)     100.00 % (34/34)
-``jmd_chst.sv``              100.00 % (32/32)     100.00 % (2/2)
 ``jmd_chst_bank.sv``         100.00 % (13/13)     100.00 % (18/18)
-``jmd_csr.sv``               100.00 % (107/107)   100.00 % (60/60)
+``jmd_chst_control.sv``      100.00 % (22/22)     100.00 % (2/2)
+``jmd_chst_row_store.sv``    100.00 % (10/10)     no branch points
+``jmd_csr.sv``               100.00 % (112/112)   100.00 % (64/64)
 ``jmd_csr_axil.sv``          100.00 % (12/12)     100.00 % (20/20)
 ``jmd_ctx.sv``               100.00 % (71/71)     95.83 % (23/24)
-``jmd_egress.sv``            100.00 % (137/137)   100.00 % (84/84)
-``jmd_egress_out.sv``        100.00 % (52/52)     100.00 % (22/22)
+``jmd_egress_chain.sv``      100.00 % (38/38)     100.00 % (18/18)
+``jmd_egress_out.sv``        100.00 % (56/56)     100.00 % (22/22)
 ``jmd_egress_pack.sv``       100.00 % (26/26)     100.00 % (36/36)
-``jmd_ingress.sv``           100.00 % (102/102)   100.00 % (76/76)
+``jmd_egress_rsv.sv``        100.00 % (89/89)     100.00 % (52/52)
+``jmd_egress_store.sv``      100.00 % (17/17)     100.00 % (16/16)
+``jmd_ingress.sv``           100.00 % (102/102)   100.00 % (74/74)
 ``jmd_ingress_credit.sv``    100.00 % (53/53)     92.86 % (13/14)
 ``jmd_ingress_rx.sv``        100.00 % (17/17)     95.00 % (19/20)
 ``jmd_jobq.sv``              100.00 % (22/22)     100.00 % (14/14)
-``jmd_jobq_ctx.sv``          100.00 % (36/36)     100.00 % (56/56)
-``jmd_lvl.sv``               100.00 % (163/163)   100.00 % (38/38)
+``jmd_jobq_ctx.sv``          100.00 % (37/37)     100.00 % (58/58)
+``jmd_lvl_cancel.sv``        100.00 % (50/50)     100.00 % (14/14)
+``jmd_lvl_enumerate.sv``     100.00 % (82/82)     100.00 % (16/16)
+``jmd_lvl_metric.sv``        100.00 % (31/31)     100.00 % (10/10)
 ``jmd_merge_cell.sv``        no line points       100.00 % (4/4)
 ``jmd_page_pool.sv``         100.00 % (21/21)     100.00 % (18/18)
-``jmd_rot.sv``               96.97 % (64/66)      100.00 % (20/20)
+``jmd_rot_operand.sv``       100.00 % (24/24)     100.00 % (18/18)
+``jmd_rot_sum.sv``           90.48 % (38/42)      100.00 % (2/2)
 ``jmd_rsqrt.sv``             100.00 % (12/12)     95.83 % (23/24)
 ``jmd_rsqrt_table.sv``       100.00 % (581/581)   no branch points
-``jmd_sched.sv``             98.04 % (150/153)    100.00 % (60/60)
-``jmd_sched_share.sv``       94.74 % (72/76)      100.00 % (32/32)
-``jmd_soft.sv``              100.00 % (77/77)     94.00 % (47/50)
-``jmd_sqrd.sv``              95.24 % (60/63)      100.00 % (56/56)
+``jmd_sched.sv``             98.24 % (167/170)    100.00 % (74/74)
+``jmd_sched_share.sv``       95.70 % (89/93)      100.00 % (36/36)
+``jmd_soft.sv``              100.00 % (79/79)     94.83 % (55/58)
+``jmd_sqrd_accum.sv``        68.42 % (13/19)      100.00 % (14/14)
 ``jmd_sqrd_ctrl.sv``         100.00 % (156/156)   97.92 % (47/48)
-``jmd_sqrd_dp.sv``           93.33 % (84/90)      100.00 % (46/46)
+``jmd_sqrd_job.sv``          89.29 % (25/28)      100.00 % (32/32)
 ``jmd_sqrd_lane.sv``         87.76 % (43/49)      100.00 % (2/2)
+``jmd_sqrd_load.sv``         100.00 % (35/35)     100.00 % (24/24)
+``jmd_sqrd_matrix.sv``       100.00 % (4/4)       100.00 % (12/12)
+``jmd_sqrd_operand.sv``      100.00 % (38/38)     100.00 % (6/6)
+``jmd_sqrd_result.sv``       100.00 % (8/8)       100.00 % (12/12)
 ``jmd_sqrd_scalar.sv``       94.29 % (33/35)      96.43 % (27/28)
+``jmd_sqrd_tag.sv``          100.00 % (20/20)     100.00 % (2/2)
 ``jmd_sqrd_tree.sv``         100.00 % (5/5)       no branch points
 ``jmd_sqrd_wb.sv``           100.00 % (41/41)     100.00 % (10/10)
 ``jmd_top.sv``               100.00 % (1/1)       100.00 % (2/2)
 ============================ ==================== ====================
+
 
 Cover points
 ------------
@@ -146,21 +158,21 @@ passing tests.
 ============================== ========================================== ====== ==========================
 cover point                    counts a cycle in which                    hits   tests that hit it
 ============================== ========================================== ====== ==========================
-``c_metric_saturated``         a valid survivor leaves a level stage      11319  21 tests
+``c_metric_saturated``         a valid survivor leaves a level stage      21437  29 tests
                                with metric ``METRIC_SAT``
 ``c_zero_column``              the QR takes a pivot whose norm is below   29     corner_singular
                                ``QR_RANK_MIN`` (deficient column)
-``c_bank_draining_to_loading`` a bank steps from DRAINING to LOADING      217    18 tests
-``c_axi_out_of_order``         a read burst starts before an older        485    28 tests, not regs
+``c_bank_draining_to_loading`` a bank steps from DRAINING to LOADING      1454   33 tests
+``c_axi_out_of_order``         a read burst starts before an older        1183   49 tests
                                burst has started
-``c_axi_interleaved``          a beat arrives while another burst is      1903   24 tests
+``c_axi_interleaved``          a beat arrives while another burst is      3194   45 tests
                                part way through
-``c_axi_slverr``               a read beat carries SLVERR                 1      axi_error
+``c_axi_slverr``               a read beat carries SLVERR                 21     5 tests
 ``c_ctx_reset_in_flight``      a context enters RESETTING with issued     12     ctx_reset, corner_reset_access,
                                vectors not yet out of ``jmd_soft``               corner_reset_stages
-``c_credit_withheld``          a beat of one context leaves while         2259   withhold, iso_egress_align
+``c_credit_withheld``          a beat of one context leaves while         4659   4 tests
                                another has no LLR credit and words ready
-``c_partial_last_beat``        the last LLR beat of a block leaves with   448    21 tests
+``c_partial_last_beat``        the last LLR beat of a block leaves with   1044   32 tests
                                ``TKEEP`` not all ones
 ============================== ========================================== ====== ==========================
 
