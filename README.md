@@ -206,8 +206,16 @@ The reduced-build runs of the units list their feedthroughs too. Those of
 none. `jmd_csr` has four (`i_evt_drain_done` and `i_evt_reset_done` to
 `o_cfg_pending_valid` and `o_ring_prod`), `jmd_jobq` one (`i_quiesce` to
 `o_quiesced`) and `jmd_sched` one (`i_ctx_state` to `o_rd_valid`), all
-listed in the known issues. The parts of `jmd_chst`, `jmd_rot`, `jmd_lvl`
-and `jmd_sqrd` were synthesized before the listing was added.
+listed in the known issues. Inside the units that only connect parts,
+feedthroughs of parts join their neighbours within the unit:
+`synth-reduced-<part>` lists 45 in `jmd_egress_store` (the output pick from
+the ready counts and credits), 2 each in `jmd_egress_chain` and
+`jmd_egress_rsv`, 4 in `jmd_lvl_cancel`, 3 in `jmd_rot_operand`, 3 in
+`jmd_sqrd_ctrl` and 15 in `jmd_sqrd_wb`, which has no clock, and none in
+the other parts synthesized since the listing was added. `syn/ports.py`
+reads only the connections of `jmd_top`, so these paths between parts are
+not yet checked as a whole. The remaining `jmd_sqrd` parts were
+synthesized before the listing.
 
 `make synth-reduced` synthesizes the reduced build by units with the same
 config and SDC: every unit, each of the eight level stages (`jmd_level` with
@@ -364,9 +372,11 @@ feature, with its reason.
     `o_cfg_pending_valid` and `o_ring_prod`, the clears at the completion of
     a drain or reset.
 
-  The parts of `jmd_chst`, `jmd_rot`, `jmd_lvl` and `jmd_sqrd` were
-  synthesized before the listing was added, so whether they have any is not
-  known.
+  Inside `jmd_egress`, `jmd_lvl`, `jmd_rot` and `jmd_sqrd`, paths also run
+  through one part into the next (see "Synthesis and layout"). Each part's
+  layout assumes a register beyond its ports, and `syn/ports.py` does not
+  yet pair the connections between parts, so those paths are timed only in
+  parts.
 - `make pnr` is incomplete, so the release check of the layout is not met,
   and there is no release tag. With the 101 ps port budget only `jmd_ctx`,
   `jmd_sched`, `jmd_bmrg` and `jmd_lvl_metric` (stage 7) are laid out, and
