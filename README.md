@@ -210,7 +210,7 @@ listed in the known issues. Inside the units that only connect parts,
 feedthroughs of parts join their neighbours within the unit:
 `synth-reduced-<part>` lists 45 in `jmd_egress_store` (the output pick from
 the ready counts and credits), 2 each in `jmd_egress_chain` and
-`jmd_egress_rsv`, 4 in `jmd_lvl_cancel`, 3 in `jmd_rot_operand`, 3 in
+`jmd_egress_rsv`, 1 in `jmd_egress_out`, 4 in `jmd_lvl_cancel`, 3 in `jmd_rot_operand`, 3 in
 `jmd_sqrd_ctrl` and 15 in `jmd_sqrd_wb`, which has no clock, and none in
 the other parts synthesized since the listing was added. `syn/ports.py`
 reads only the connections of `jmd_top`, so these paths between parts are
