@@ -138,7 +138,7 @@ vector completions), the test says so in its output.
 | deliberate one-line RTL faults of `dv/mutants/mutants.tsv` | 30 rows, each killed or shown equivalent, at most two waived | 30 rows: 26 killed (9 by an RTL assertion, 17 by a testbench check), M24 and M28 equivalent, M18 and M30 waived | `mutants` |
 | full build, every unit synthesized alone, slow corner, 400 MHz | no negative setup slack | not run to its end on this tree; `jmd_csr`, `jmd_sched` and `jmd_egress` run on this tree with the 101 ps budget, worst +944.8 ps (`jmd_sched`) | `synth` |
 | unit-to-unit paths start and end at a register or macro | no feedthrough | 6 feedthroughs left in `jmd_sched`, `jmd_jobq` and `jmd_csr` (see known issues) | `synth-<unit>` |
-| reduced build laid out part by part, 400 MHz, WC and BC | every net routed, no DRC, no negative setup or hold slack | met by the 4 parts laid out with the 101 ps budget, worst WC setup +339.5 ps (`jmd_bmrg`); the other parts not laid out (see known issues) | `pnr` |
+| reduced build laid out part by part, 400 MHz, WC and BC | every net routed, no DRC, no negative setup or hold slack | met by the 6 parts laid out with the 101 ps budget, worst WC setup +339.5 ps (`jmd_bmrg`); the other parts not laid out (see known issues) | `pnr` |
 | reduced netlist, synthesized by units and stitched | one top-level test passes, control outputs known from X | both passed on the tree before the splits, not run on this tree | `gate-smoke`, `gate-reset-top` |
 
 The scheduler's own testbench gives the same targets with behavioural
@@ -323,12 +323,16 @@ cell counts here are those of the placed design.
 | part (reduced build) | cells | utilization | WC setup / hold | BC setup / hold | DRC | unrouted | laid out from | make target |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `jmd_ctx` | 5,242 | 42.7% | +1512.7 / +42.8 ps | +1968.4 / +37.1 ps | 0 | 0 | 9228480 | `pnr-jmd_ctx` |
-| `jmd_bmrg`, stage 7 | 25,924 | 40.9% | +339.5 / +62.5 ps | +1420.6 / +37.1 ps | 0 | 0 | 9228480 | `pnr-jmd_bmrg` |
+| `jmd_csr` | 9,330 | 44.4% | +1024.4 / +55.2 ps | +1828.2 / +42.7 ps | 0 | 0 | babef1f | `pnr-jmd_csr` |
 | `jmd_sched` | 12,593 | 41.0% | +1010.0 / +41.5 ps | +1707.7 / +33.5 ps | 0 | 0 | babef1f | `pnr-jmd_sched` |
+| `jmd_soft` | 14,636 | 40.0% | +480.5 / +53.9 ps | +1393.6 / +10.1 ps | 0 | 0 | 56d84c6 | `pnr-jmd_soft` |
 | `jmd_lvl_metric`, stage 7 | 29,880 | 40.0% | +501.6 / +21.4 ps | +1426.6 / +24.2 ps | 0 | 0 | eed23c5 | `pnr-jmd_lvl_metric` |
+| `jmd_bmrg`, stage 7 | 25,924 | 40.9% | +339.5 / +62.5 ps | +1420.6 / +37.1 ps | 0 | 0 | 9228480 | `pnr-jmd_bmrg` |
 
-Every run passes, and for each the netlist that `synth-reduced-<part>` gives
-on this tree is the same file as the run's own. The other 32 parts have no
+Every run passes. The RTL of every part laid out is the same at the commit
+named as on this tree, and for `jmd_ctx`, `jmd_csr`, `jmd_sched`,
+`jmd_bmrg` and `jmd_lvl_metric` the netlist that `synth-reduced-<part>`
+gives on this tree was compared and is the same file as the run's own. The other 30 parts have no
 layout with the 101 ps budget.
 
 The layouts of earlier sessions (14 parts, all passing, worst WC setup
@@ -378,10 +382,9 @@ feature, with its reason.
   yet pair the connections between parts, so those paths are timed only in
   parts.
 - `make pnr` is incomplete, so the release check of the layout is not met,
-  and there is no release tag. With the 101 ps port budget only `jmd_ctx`,
-  `jmd_sched`, `jmd_bmrg` and `jmd_lvl_metric` (stage 7) are laid out, and
-  they pass. The other parts of the table under
-  "Synthesis and layout" have no layout with that budget.
+  and there is no release tag. With the 101 ps port budget only the parts
+  in the layout table under "Synthesis and layout" are laid out, and they
+  pass. The other parts have no layout with that budget.
 - `make synth` was not run to the end on this tree. Its table combines runs
   of this tree (`jmd_csr`, `jmd_sched`, `jmd_egress`) and of earlier trees,
   which were timed with the 65 ps budget and before the splits into parts.
