@@ -138,7 +138,7 @@ vector completions), the test says so in its output.
 | deliberate one-line RTL faults of `dv/mutants/mutants.tsv` | 30 rows, each killed or shown equivalent, at most two waived | 30 rows: 26 killed (9 by an RTL assertion, 17 by a testbench check), M24 and M28 equivalent, M18 and M30 waived | `mutants` |
 | full build, every unit synthesized alone, slow corner, 400 MHz | no negative setup slack | not run to its end on this tree; `jmd_csr`, `jmd_sched` and `jmd_egress` run on this tree with the 101 ps budget, worst +944.8 ps (`jmd_sched`) | `synth` |
 | unit-to-unit paths start and end at a register or macro | no feedthrough | 6 feedthroughs left in `jmd_sched`, `jmd_jobq` and `jmd_csr` (see known issues) | `synth-<unit>` |
-| reduced build laid out part by part, 400 MHz, WC and BC | every net routed, no DRC, no negative setup or hold slack | met by the 10 parts laid out with the 101 ps budget, worst WC setup +339.5 ps (`jmd_bmrg`); the other parts not laid out (see known issues) | `pnr` |
+| reduced build laid out part by part, 400 MHz, WC and BC | every net routed, no DRC, no negative setup or hold slack | met by the 12 parts laid out with the 101 ps budget, worst WC setup +339.5 ps (`jmd_bmrg`); the other parts not laid out (see known issues) | `pnr` |
 | reduced netlist, synthesized by units and stitched | one top-level test passes, control outputs known from X | both passed on the tree before the splits, not run on this tree | `gate-smoke`, `gate-reset-top` |
 
 The scheduler's own testbench gives the same targets with behavioural
@@ -327,7 +327,9 @@ cell counts here are those of the placed design.
 | `jmd_sched` | 12,593 | 41.0% | +1010.0 / +41.5 ps | +1707.7 / +33.5 ps | 0 | 0 | babef1f | `pnr-jmd_sched` |
 | `jmd_soft` | 14,636 | 40.0% | +480.5 / +53.9 ps | +1393.6 / +10.1 ps | 0 | 0 | 56d84c6 | `pnr-jmd_soft` |
 | `jmd_chst_row_lower` | 13,745 | 40.6% | +1289.6 / +57.6 ps | +1756.8 / +42.7 ps | 0 | 0 | 2c0b2bd | `pnr-jmd_chst_row_lower` |
+| `jmd_page_pool` | 1,829 | 40.7% | +1444.5 / +79.7 ps | +1914.6 / +46.1 ps | 0 | 0 | 8a006a9 | `pnr-jmd_page_pool` |
 | `jmd_rot_sum` | 7,966 | 42.6% | +1535.4 / +47.8 ps | +1933.8 / +32.9 ps | 0 | 0 | babef1f | `pnr-jmd_rot_sum` |
+| `jmd_lvl_enumerate`, stage 7 | 10,474 | 40.9% | +598.9 / +17.9 ps | +1506.9 / +23.4 ps | 0 | 0 | 56d84c6 | `pnr-jmd_lvl_enumerate` |
 | `jmd_lvl_metric`, stage 7 | 29,880 | 40.0% | +501.6 / +21.4 ps | +1426.6 / +24.2 ps | 0 | 0 | eed23c5 | `pnr-jmd_lvl_metric` |
 | `jmd_bmrg`, stage 7 | 25,924 | 40.9% | +339.5 / +62.5 ps | +1420.6 / +37.1 ps | 0 | 0 | 9228480 | `pnr-jmd_bmrg` |
 | `jmd_sqrd_accum` | 3,299 | 40.6% | +1328.6 / +49.8 ps | +1851.1 / +41.6 ps | 0 | 0 | 8a006a9 | `pnr-jmd_sqrd_accum` |
@@ -336,7 +338,7 @@ cell counts here are those of the placed design.
 Every run passes. The RTL of every part laid out is the same at the commit
 named as on this tree, and for `jmd_ctx`, `jmd_csr`, `jmd_sched`,
 `jmd_bmrg` and `jmd_lvl_metric` the netlist that `synth-reduced-<part>`
-gives on this tree was compared and is the same file as the run's own. The other 26 parts have no
+gives on this tree was compared and is the same file as the run's own. The other 24 parts have no
 layout with the 101 ps budget.
 
 The layouts of earlier sessions (14 parts, all passing, worst WC setup
