@@ -138,7 +138,7 @@ vector completions), the test says so in its output.
 | deliberate one-line RTL faults of `dv/mutants/mutants.tsv` | 30 rows, each killed or shown equivalent, at most two waived | 30 rows: 26 killed (9 by an RTL assertion, 17 by a testbench check), M24 and M28 equivalent, M18 and M30 waived | `mutants` |
 | full build, every unit synthesized alone, slow corner, 400 MHz | no negative setup slack | not run to its end on this tree; `jmd_csr`, `jmd_sched` and `jmd_egress` run on this tree with the 101 ps budget, worst +944.8 ps (`jmd_sched`) | `synth` |
 | unit-to-unit paths start and end at a register or macro | no feedthrough | 6 feedthroughs left in `jmd_sched`, `jmd_jobq` and `jmd_csr` (see known issues) | `synth-<unit>` |
-| reduced build laid out part by part, 400 MHz, WC and BC | every net routed, no DRC, no negative setup or hold slack | met by the 13 parts laid out with the 101 ps budget, worst WC setup +339.5 ps (`jmd_bmrg`); the other parts not laid out (see known issues) | `pnr` |
+| reduced build laid out part by part, 400 MHz, WC and BC | every net routed, no DRC, no negative setup or hold slack | met by the 14 parts laid out with the 101 ps budget, worst WC setup +339.5 ps (`jmd_bmrg`); the other parts not laid out (see known issues) | `pnr` |
 | reduced netlist, synthesized by units and stitched | one top-level test passes, control outputs known from X | both passed on the tree before the splits, not run on this tree | `gate-smoke`, `gate-reset-top` |
 
 The scheduler's own testbench gives the same targets with behavioural
@@ -334,12 +334,13 @@ cell counts here are those of the placed design.
 | `jmd_bmrg`, stage 7 | 25,924 | 40.9% | +339.5 / +62.5 ps | +1420.6 / +37.1 ps | 0 | 0 | 9228480 | `pnr-jmd_bmrg` |
 | `jmd_sqrd_accum` | 3,299 | 40.6% | +1328.6 / +49.8 ps | +1851.1 / +41.6 ps | 0 | 0 | 8a006a9 | `pnr-jmd_sqrd_accum` |
 | `jmd_rsqrt` | 3,530 | 39.6% | +832.3 / +59.8 ps | +1714.5 / +41.2 ps | 0 | 0 | 8a006a9 | `pnr-jmd_rsqrt` |
+| `jmd_sqrd_ctrl` | 1,434 | 42.8% | +1433.1 / +16.0 ps | +1910.9 / +16.0 ps | 0 | 0 | 8a006a9 | `pnr-jmd_sqrd_ctrl` |
 | `jmd_sqrd_tree` | 1,272 | 46.5% | +1681.5 / +54.5 ps | +2007.9 / +42.2 ps | 0 | 0 | 8a006a9 | `pnr-jmd_sqrd_tree` |
 
 Every run passes. The RTL of every part laid out is the same at the commit
 named as on this tree, and for `jmd_ctx`, `jmd_csr`, `jmd_sched`,
 `jmd_bmrg` and `jmd_lvl_metric` the netlist that `synth-reduced-<part>`
-gives on this tree was compared and is the same file as the run's own. The other 23 parts have no
+gives on this tree was compared and is the same file as the run's own. The other 22 parts have no
 layout with the 101 ps budget.
 
 The layouts of earlier sessions (14 parts, all passing, worst WC setup
