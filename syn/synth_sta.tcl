@@ -73,16 +73,18 @@ foreach name [lsort -unique $names] {
     lappend outputs $name
   }
 }
-set input_ports {}
-foreach in $inputs {
-  lappend input_ports {*}[get_ports $in]
-}
+# The structural fan-in of each output names the inputs that can reach it,
+# so only those pairs are searched for a timing path.
 set feedthroughs 0
 foreach out $outputs {
-  if { [find_timing_paths -path_delay max -from $input_ports -to [get_ports $out]] eq {} } {
-    continue
+  set reached {}
+  foreach pin [all_fanin -to [get_ports $out] -startpoints_only -flat] {
+    set name [regsub {\[[0-9]+\]$} [get_full_name $pin] {}]
+    if { $name in $inputs } {
+      lappend reached $name
+    }
   }
-  foreach in $inputs {
+  foreach in [lsort -unique $reached] {
     set path [lindex [find_timing_paths -path_delay max -from [get_ports $in] -to [get_ports $out]] 0]
     if { $path ne {} } {
       puts "feedthrough: $in $out [format %.1f [get_property $path slack]]"
