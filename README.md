@@ -50,10 +50,11 @@ RTL is hand-written SystemVerilog for ASAP7.
 
 The specification is in `doc/`: `interface.rst` (ports, registers,
 arithmetic), `units.rst` (internal interfaces), `architecture.rst`,
-`design_review.rst`, `model.rst` and `coverage.rst`. The C register
+`design_review.rst`, `model.rst`, `coverage.rst`, `formal.rst` and
+`implementation.rst` (synthesis, layout and gate-level runs). The C register
 header is `sw/jmd_regs.h`.
 
-## Layout
+## Folders
 
 | folder | content |
 | --- | --- |
@@ -136,216 +137,18 @@ vector completions), the test says so in its output.
 | RTL line and branch coverage, top-level tests, and the test plan's cover points | 90%, every point | 98.85% lines, 99.01% branches, 9 of 9 points and 63 of 63 mode bins | `coverage` |
 | proofs at small sizes | every proof decided | 18 proofs, all unbounded (PDR or k-induction), see `doc/formal.rst` | `formal` |
 | deliberate one-line RTL faults of `dv/mutants/mutants.tsv` | 30 rows, each killed or shown equivalent, at most two waived | 30 rows: 26 killed (9 by an RTL assertion, 17 by a testbench check), M24 and M28 equivalent, M18 and M30 waived | `mutants` |
-| full build, every unit synthesized alone, slow corner, 400 MHz | no negative setup slack | not run to its end on this tree; `jmd_csr`, `jmd_sched` and `jmd_egress` run on this tree with the 101 ps budget, worst +944.8 ps (`jmd_sched`) | `synth` |
-| unit-to-unit paths start and end at a register or macro | no feedthrough | 6 feedthroughs left in `jmd_sched`, `jmd_jobq` and `jmd_csr` (see known issues) | `synth-<unit>` |
-| reduced build laid out part by part, 400 MHz, WC and BC | every net routed, no DRC, no negative setup or hold slack | met by the 14 parts laid out with the 101 ps budget, worst WC setup +339.5 ps (`jmd_bmrg`); the other parts not laid out (see known issues) | `pnr` |
-| reduced netlist, synthesized by units and stitched | one top-level test passes, control outputs known from X | both passed on the tree before the splits, not run on this tree | `gate-smoke`, `gate-reset-top` |
+| synthesis of the full build, every unit alone, slow corner, 400 MHz (see Implementation) | no negative setup slack, and unit-to-unit paths start and end at a register or macro | not run to its end on this tree. `jmd_csr`, `jmd_sched` and `jmd_egress` were run on this tree with the 101 ps budget, worst +944.8 ps (`jmd_sched`), and 6 feedthroughs are left in `jmd_sched`, `jmd_jobq` and `jmd_csr` (see known issues) | `synth`, `synth-<unit>` |
+| layout of the reduced build part by part, 400 MHz, WC and BC (see Implementation) | every net routed, no DRC, no negative setup or hold slack | met by the 14 parts laid out with the 101 ps budget, worst WC setup +339.5 ps (`jmd_bmrg`). The other parts are not laid out (see known issues) | `pnr` |
+| whole-netlist timing of the stitched reduced netlist, setup at WC and hold at BC, ideal clock, one wire margin from the part layouts (see Implementation) | no negative setup or hold slack | not run yet | `sta-reduced` |
+| gate level, reduced netlist synthesized by units and stitched (see Implementation) | one top-level test passes, control outputs known from X | both passed on the tree before the splits, not run on this tree | `gate-smoke`, `gate-reset-top` |
 
 The scheduler's own testbench gives the same targets with behavioural
 neighbours (`test-sched`): 25.22% worst window for one committed context,
 0.00 and 0.81 points for 8:4:2:2.
 
-## Synthesis and layout
-
-Synthesis and layout run through the OpenROAD flow on ASAP7 with one config
-(`syn/config.mk`) and one SDC (`syn/constraint.sdc`) for every run. The full
-build is near three million cells, so `make synth` synthesizes each unit of
-`jmd_top` on its own (Yosys with yosys-slang, `SYNTH_ARGS = -noabc`) and times
-each netlist with OpenSTA at the slow corner with an ideal clock and no wires.
-The RAM wrappers map every array above 4,096 bits to the fakeram7 and
-fakeregfile macros listed in the config. One level stage stands for all
-sixteen: stage 15 works on row 0 with the fifteen levels above it, so it has
-the widest interference sum and the longest path. The glue of `jmd_top` is
-synthesized with every unit as a black box.
-
-Each unit is timed with separate minimum and maximum input and output delays
-that stand for the flip-flop or macro on the other side of the port, plus
-100 ps of wire. The flip-flop's slow clock to output is the 101 ps that
-synthesis gives its own flip-flops (DFFHQx4), not the 65 ps liberty figure
-of DFFHQNx1 that earlier runs used. Because each unit assumes only a
-register on the other side, `syn/ports.py` pairs every unit output with the
-inputs it drives in `jmd_top` and checks that the logic on both sides still
-fits the 2.5 ns period. The timing script also lists every feedthrough (a
-path from an input port to an output port of a unit), and `syn/ports.py`
-fails a connection that such a path crosses, because it does not start and
-end at a register or macro. Before placement only data pins are timed,
-because the reset input has no buffer tree until placement.
-
-| unit | cells | area (um^2, macros included) | worst setup slack | feedthroughs | make target |
-| --- | --- | --- | --- | --- | --- |
-| `jmd_csr` | 30,924 | 3,796.4 | +1309.2 ps | 4 | `synth-jmd_csr` |
-| `jmd_sched` | 45,469 | 5,348.8 | +944.8 ps | 1 | `synth-jmd_sched` |
-| `jmd_egress` | 84,359 (4 macros) | 21,133.7 | +1323.5 ps | not listed | `synth-jmd_egress` |
-| `jmd_ctx` | 18,307 | 2,520.1 | +1739.4 ps | not listed | `synth-jmd_ctx` |
-| `jmd_jobq` | 48,246 (10 macros) | 9,372.7 | +1296.7 ps | not listed | `synth-jmd_jobq` |
-| `jmd_sqrd` | 336,930 | 43,847.8 | +493.4 ps | not listed | `synth-jmd_sqrd` |
-| `jmd_chst` | 117,890 (23 macros) | 52,035.2 | +1361.4 ps | not listed | `synth-jmd_chst` |
-| `jmd_ingress` | 37,812 (17 macros) | 52,097.0 | +910.6 ps | not listed | `synth-jmd_ingress` |
-| `jmd_rot` | 266,309 | 34,038.2 | +717.6 ps | not listed | `synth-jmd_rot` |
-| `jmd_level`, stage 15 (one of 16) | 175,797 | 21,553.8 | +655.0 ps | not listed | `syn-stage` |
-| `jmd_soft` | 36,985 | 4,283.5 | +748.6 ps | not listed | `synth-jmd_soft` |
-| `jmd_top` glue | 2 | 0.5 | +2246.8 ps | not listed | `synth-glue` |
-
-Only the first three rows were synthesized and timed on this tree, with the
-101 ps budget. The `jmd_egress` run is from the tree that split it into
-parts, whose `jmd_egress` RTL is this tree's, and came before the
-feedthrough listing. The other rows are from earlier trees, timed with the
-65 ps budget, so their input-path slack is up to 36 ps lower now. Every one
-of them had more than +490 ps, so none can turn negative from the budget
-alone. Since those runs, `jmd_chst`, `jmd_rot`, `jmd_level` and `jmd_sqrd`
-were split into parts that hold the same logic (the reduced-build counts
-below moved by under 10%), `jmd_jobq_ctx` took named widths in place of
-literals, and `jmd_jobq` and `jmd_soft` moved a register to their outputs to
-the scheduler and the channel-state store, so those two rows describe
-slightly different logic. `make synth` has not been run to its end on this tree, and
-`syn/ports.py` has not been run over all units with the feedthrough
-listing, so no figure for the connections between units is given.
-
-The reduced-build runs of the units list their feedthroughs too. Those of
-`jmd_ctx`, `jmd_ingress`, `jmd_soft` and the level stage's `jmd_bmrg` have
-none. `jmd_csr` has four (`i_evt_drain_done` and `i_evt_reset_done` to
-`o_cfg_pending_valid` and `o_ring_prod`), `jmd_jobq` one (`i_quiesce` to
-`o_quiesced`) and `jmd_sched` one (`i_ctx_state` to `o_rd_valid`), all
-listed in the known issues. Inside the units that only connect parts,
-feedthroughs of parts join their neighbours within the unit:
-`synth-reduced-<part>` lists 45 in `jmd_egress_store` (the output pick from
-the ready counts and credits), 2 each in `jmd_egress_chain` and
-`jmd_egress_rsv`, 1 in `jmd_egress_out`, 4 in `jmd_lvl_cancel`, 3 in `jmd_rot_operand`, 3 in
-`jmd_sqrd_ctrl` and 15 in `jmd_sqrd_wb`, which has no clock, and none in
-the other parts synthesized since the listing was added. `syn/ports.py`
-reads only the connections of `jmd_top`, so these paths between parts are
-not yet checked as a whole. The remaining `jmd_sqrd` parts were
-synthesized before the listing.
-
-`make synth-reduced` synthesizes the reduced build by units with the same
-config and SDC: every unit, each of the eight level stages (`jmd_level` with
-STAGE 0 to 7, whose rows differ) and the glue of `jmd_top` with the units as
-black boxes. `syn/gate/stitch.py` renames the stages (for example
-`jmd_level_stage3`), checks that every black box gets exactly one netlist
-whose ports match the glue bit for bit, that no module is defined twice and
-that every cell and macro has a model, and writes one netlist of about
-796,000 instances whose top has the RTL's ports. Two checks run on it.
-
-* `make gate-reset-top` starts it from X in Icarus with the platform's cell
-  models. The thirteen outputs that the interface holds low in reset must be
-  low from the first edge and known throughout, and `o_scr_clear`, which is
-  not reset and is defined only with `o_scr_valid`, must be known whenever
-  `o_scr_valid` is high.
-* `make gate-smoke` runs the smoke test of the C++ harness on the same
-  netlist. Verilator cannot take the netlist with the cell models in 24 GB,
-  so each part is first turned into logic from the Liberty functions and
-  mapped exactly onto 6-input lookup tables by Yosys and ABC. That model is
-  two-state, so X is checked only by the Icarus run.
-
-Both passed on the netlist of the tree before the scheduler changes and
-the splits into parts (`make gate-smoke` in 696 cycles, the same count as
-the RTL run, and `make gate-reset-top` over 2,219 cycles from X). They have
-not been run on this tree. `make gate-reset` checks the reduced netlists of
-the four units that drive the top's control outputs (`jmd_csr`, `jmd_jobq`,
-`jmd_ingress`, `jmd_egress`) alone in the same way, in seconds. It passed
-for `jmd_egress` on this tree's RTL of that unit, and for the other three
-on the earlier tree.
-
-`make pnr` takes the reduced build (Nr 8, Nt 4, K 8, four contexts) through
-placement and routing part by part, because the whole reduced top is far
-past what routes in 24 GB. A layout passes when every net is routed, the
-router reports no DRC violation and no setup or hold slack is negative at
-either corner (`CORNERS = WC BC`). A part without a clock port
-(`jmd_sqrd_wb`) is timed against a virtual clock with the same port budgets.
-The SDC has no timing exceptions.
-
-A part holds at most about 35,000 cells. `jmd_chst`, `jmd_egress`,
-`jmd_rot`, `jmd_level`, `jmd_sqrd` and `jmd_sqrd_dp` only connect their
-parts, so every cell of the reduced build sits in a part, and the other
-units are laid out whole. The level stage is laid out at its largest
-instance (stage 7, whose interference sum covers the seven levels above
-it); stages 0 to 6 stand on it and are not laid out.
-`jmd_chst_row_lower` and `jmd_chst_row_upper` are the two
-`jmd_chst_row_store` instances, for level stages 0 to 3 and 4 to 7. The
-counts below are from `make synth-reduced-<part>` on this tree's RTL of
-each part.
-
-| part | unit | instances | cells | worst setup slack | make target |
-| --- | --- | --- | --- | --- | --- |
-| `jmd_csr` | jmd_csr | 1 | 8,246 | +1492.9 ps | `synth-reduced-jmd_csr` |
-| `jmd_ctx` | jmd_ctx | 1 | 4,865 | +1857.2 ps | `synth-reduced-jmd_ctx` |
-| `jmd_sched` | jmd_sched | 1 | 12,573 | +1243.8 ps | `synth-reduced-jmd_sched` |
-| `jmd_soft` | jmd_soft | 1 | 15,142 | +809.2 ps | `synth-reduced-jmd_soft` |
-| `jmd_jobq` | jmd_jobq | 1 | 13,735 (2 macros) | +1515.1 ps | `synth-reduced-jmd_jobq` |
-| `jmd_ingress` | jmd_ingress | 1 | 24,984 (2 macros) | +1352.0 ps | `synth-reduced-jmd_ingress` |
-| `jmd_chst_control` | jmd_chst | 1 | 2,391 | +1719.7 ps | `synth-reduced-jmd_chst_control` |
-| `jmd_chst_qh_store` | jmd_chst | 1 | 1,665 (2 macros) | +2052.1 ps | `synth-reduced-jmd_chst_qh_store` |
-| `jmd_chst_row_lower` | jmd_chst | 1 | 14,257 | +1958.2 ps | `synth-reduced-jmd_chst_row_lower` |
-| `jmd_chst_row_upper` | jmd_chst | 1 | 26,153 | +1949.8 ps | `synth-reduced-jmd_chst_row_upper` |
-| `jmd_chst_soft_store` | jmd_chst | 1 | 2,282 | +1982.9 ps | `synth-reduced-jmd_chst_soft_store` |
-| `jmd_egress_rsv` | jmd_egress | 1 | 3,297 | +1469.7 ps | `synth-reduced-jmd_egress_rsv` |
-| `jmd_egress_chain` | jmd_egress | 1 | 7,784 | +1860.7 ps | `synth-reduced-jmd_egress_chain` |
-| `jmd_egress_store` | jmd_egress | 1 | 19,994 (4 macros) | +1609.3 ps | `synth-reduced-jmd_egress_store` |
-| `jmd_egress_pack` | jmd_egress | 1 | 10,037 | +1710.2 ps | `synth-reduced-jmd_egress_pack` |
-| `jmd_egress_out` | jmd_egress | 1 | 4,530 | +1747.3 ps | `synth-reduced-jmd_egress_out` |
-| `jmd_page_pool` | jmd_egress | 1 | 1,873 | +1757.7 ps | `synth-reduced-jmd_page_pool` |
-| `jmd_rot_operand` | jmd_rot | 1 | 4,121 | +2029.3 ps | `synth-reduced-jmd_rot_operand` |
-| `jmd_cmul` | jmd_rot | 8 | 7,981 | +974.9 ps | `synth-reduced-jmd_cmul` |
-| `jmd_rot_sum` | jmd_rot | 1 | 7,447 | +1654.2 ps | `synth-reduced-jmd_rot_sum` |
-| `jmd_lvl_cancel` | jmd_level, stage 7 | 1 | 8,951 | +1237.6 ps | `synth-reduced-jmd_lvl_cancel` |
-| `jmd_lvl_enumerate` | jmd_level, stage 7 | 1 | 10,397 | +874.8 ps | `synth-reduced-jmd_lvl_enumerate` |
-| `jmd_lvl_metric` | jmd_level, stage 7 | 1 | 30,388 | +1061.5 ps | `synth-reduced-jmd_lvl_metric` |
-| `jmd_bmrg` | jmd_level, stage 7 | 1 | 26,323 | +951.0 ps | `synth-reduced-jmd_bmrg` |
-| `jmd_sqrd_load` | jmd_sqrd | 1 | 2,321 | +1903.3 ps | `synth-reduced-jmd_sqrd_load` |
-| `jmd_sqrd_job` | jmd_sqrd | 1 | 2,227 | +1878.7 ps | `synth-reduced-jmd_sqrd_job` |
-| `jmd_sqrd_tag` | jmd_sqrd | 1 | 121 | +2213.4 ps | `synth-reduced-jmd_sqrd_tag` |
-| `jmd_sqrd_matrix` | jmd_sqrd | 1 | 10,025 | +1953.8 ps | `synth-reduced-jmd_sqrd_matrix` |
-| `jmd_sqrd_operand` | jmd_sqrd | 1 | 6,961 | +1675.2 ps | `synth-reduced-jmd_sqrd_operand` |
-| `jmd_sqrd_accum` | jmd_sqrd | 1 | 3,340 | +1612.9 ps | `synth-reduced-jmd_sqrd_accum` |
-| `jmd_sqrd_result` | jmd_sqrd | 1 | 8,757 | +2015.3 ps | `synth-reduced-jmd_sqrd_result` |
-| `jmd_rsqrt` | jmd_sqrd | 1 | 3,674 | +1160.0 ps | `synth-reduced-jmd_rsqrt` |
-| `jmd_sqrd_scalar` | jmd_sqrd | 1 | 4,668 | +1310.7 ps | `synth-reduced-jmd_sqrd_scalar` |
-| `jmd_sqrd_ctrl` | jmd_sqrd | 1 | 1,342 | +1636.9 ps | `synth-reduced-jmd_sqrd_ctrl` |
-| `jmd_sqrd_wb` | jmd_sqrd | 1 | 4,837 | +1624.6 ps | `synth-reduced-jmd_sqrd_wb` |
-| `jmd_sqrd_lane` | jmd_sqrd | 4 | 11,507 | +1009.3 ps | `synth-reduced-jmd_sqrd_lane` |
-| `jmd_sqrd_tree` | jmd_sqrd | 3 | 1,035 | +1756.3 ps | `synth-reduced-jmd_sqrd_tree` |
-
-A part synthesized alone keeps logic that the whole unit would share or
-remove across its ports, so the parts add up to slightly more than their
-unit: the parts of `jmd_chst` come to 46,748 cells against 45,015 for
-`synth-reduced-jmd_chst`, those of `jmd_egress` to 47,515 against 46,034,
-those of `jmd_rot` to 75,416 against 72,469, those of stage 7 of
-`jmd_level` to 76,059 against 67,304 (`jmd_lvl` and `jmd_bmrg` alone), and
-those of `jmd_sqrd` to 97,406 against 90,158. All parts together, with the
-level stage counted once, come to 422,689 cells, and the units they make up
-to 400,525. Level stages 0 to 6 add to that, and `make synth-reduced`, which
-gives the whole reduced build, has not been run on this tree. The glue of
-`jmd_top` is one flip-flop and one gate.
-
-The layouts with the 101 ps budget follow, each from the commit named. The
-cell counts here are those of the placed design.
-
-| part (reduced build) | cells | utilization | WC setup / hold | BC setup / hold | DRC | unrouted | laid out from | make target |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `jmd_ctx` | 5,242 | 42.7% | +1512.7 / +42.8 ps | +1968.4 / +37.1 ps | 0 | 0 | 9228480 | `pnr-jmd_ctx` |
-| `jmd_csr` | 9,330 | 44.4% | +1024.4 / +55.2 ps | +1828.2 / +42.7 ps | 0 | 0 | babef1f | `pnr-jmd_csr` |
-| `jmd_sched` | 12,593 | 41.0% | +1010.0 / +41.5 ps | +1707.7 / +33.5 ps | 0 | 0 | babef1f | `pnr-jmd_sched` |
-| `jmd_soft` | 14,636 | 40.0% | +480.5 / +53.9 ps | +1393.6 / +10.1 ps | 0 | 0 | 56d84c6 | `pnr-jmd_soft` |
-| `jmd_chst_row_lower` | 13,745 | 40.6% | +1289.6 / +57.6 ps | +1756.8 / +42.7 ps | 0 | 0 | 2c0b2bd | `pnr-jmd_chst_row_lower` |
-| `jmd_page_pool` | 1,829 | 40.7% | +1444.5 / +79.7 ps | +1914.6 / +46.1 ps | 0 | 0 | 8a006a9 | `pnr-jmd_page_pool` |
-| `jmd_rot_sum` | 7,966 | 42.6% | +1535.4 / +47.8 ps | +1933.8 / +32.9 ps | 0 | 0 | babef1f | `pnr-jmd_rot_sum` |
-| `jmd_lvl_enumerate`, stage 7 | 10,474 | 40.9% | +598.9 / +17.9 ps | +1506.9 / +23.4 ps | 0 | 0 | 56d84c6 | `pnr-jmd_lvl_enumerate` |
-| `jmd_lvl_metric`, stage 7 | 29,880 | 40.0% | +501.6 / +21.4 ps | +1426.6 / +24.2 ps | 0 | 0 | eed23c5 | `pnr-jmd_lvl_metric` |
-| `jmd_bmrg`, stage 7 | 25,924 | 40.9% | +339.5 / +62.5 ps | +1420.6 / +37.1 ps | 0 | 0 | 9228480 | `pnr-jmd_bmrg` |
-| `jmd_sqrd_accum` | 3,299 | 40.6% | +1328.6 / +49.8 ps | +1851.1 / +41.6 ps | 0 | 0 | 8a006a9 | `pnr-jmd_sqrd_accum` |
-| `jmd_rsqrt` | 3,530 | 39.6% | +832.3 / +59.8 ps | +1714.5 / +41.2 ps | 0 | 0 | 8a006a9 | `pnr-jmd_rsqrt` |
-| `jmd_sqrd_ctrl` | 1,434 | 42.8% | +1433.1 / +16.0 ps | +1910.9 / +16.0 ps | 0 | 0 | 8a006a9 | `pnr-jmd_sqrd_ctrl` |
-| `jmd_sqrd_tree` | 1,272 | 46.5% | +1681.5 / +54.5 ps | +2007.9 / +42.2 ps | 0 | 0 | 8a006a9 | `pnr-jmd_sqrd_tree` |
-
-Every run passes. The RTL of every part laid out is the same at the commit
-named as on this tree, and for `jmd_ctx`, `jmd_csr`, `jmd_sched`,
-`jmd_bmrg` and `jmd_lvl_metric` the netlist that `synth-reduced-<part>`
-gives on this tree was compared and is the same file as the run's own. The other 22 parts have no
-layout with the 101 ps budget.
-
-The layouts of earlier sessions (14 parts, all passing, worst WC setup
-+386.6 ps) used the 65 ps budget and the units before their split, so they
-are not counted here.
+The synthesis, layout, whole-netlist timing and gate-level runs are
+described in Implementation (`doc/implementation.rst`), with their tables by
+unit and by part.
 
 ## Known issues
 
@@ -385,14 +188,14 @@ feature, with its reason.
     a drain or reset.
 
   Inside `jmd_egress`, `jmd_lvl`, `jmd_rot` and `jmd_sqrd`, paths also run
-  through one part into the next (see "Synthesis and layout"). Each part's
-  layout assumes a register beyond its ports, and `syn/ports.py` does not
-  yet pair the connections between parts, so those paths are timed only in
-  parts.
+  through one part into the next (see Implementation). Each part's layout
+  assumes a register beyond its ports, and `syn/ports.py` does not yet pair
+  the connections between parts, so those paths are timed only in parts.
+  `make sta-reduced`, which times them whole, has not been run yet.
 - `make pnr` is incomplete, so the release check of the layout is not met,
   and there is no release tag. With the 101 ps port budget only the parts
-  in the layout table under "Synthesis and layout" are laid out, and they
-  pass. The other parts have no layout with that budget.
+  in the layout table of Implementation are laid out, and they pass. The
+  other parts have no layout with that budget.
 - `make synth` was not run to the end on this tree. Its table combines runs
   of this tree (`jmd_csr`, `jmd_sched`, `jmd_egress`) and of earlier trees,
   which were timed with the 65 ps budget and before the splits into parts.
