@@ -32,12 +32,13 @@ void Channelizer::add_vector(const SampleVector &v, bool invert_first, bool forc
   Beat first;
   first.tdest = uint32_t(v.ctx);
   first.tuser = 2 | uint32_t(v.first != invert_first);
+  first.tlast = env_.chance(first_tlast_p);
   for (int f = 0; f < 8; f++) first.data[f] = v.feeds[f];
   first.credit_ctx = forced ? -1 : v.ctx;
   first.vector = v;
   Beat second;
   second.tdest = uint32_t(v.ctx);
-  second.tuser = 0;
+  second.tuser = env_.chance(second_user_p) ? 1 : 0;
   second.tlast = v.last;
   for (int f = 0; f < 8; f++) second.data[f] = v.feeds[8 + f];
   second.vector_end = true;

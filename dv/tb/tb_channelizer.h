@@ -50,6 +50,9 @@ class Channelizer : public Agent {
   // Traffic shape
   double idle_p = 0.0;      // no vector starts in a cycle
   double beat_gap_p = 0.0;  // an idle cycle between a vector's two beats
+  // Markers the block must ignore: TLAST on a first beat, TUSER[0] on a second beat
+  double first_tlast_p = 0.0;
+  double second_user_p = 0.0;
   std::vector<bool> hold;   // a held context sends nothing
   // Largest unspent credit a context may hold (sample space it can own)
   std::vector<int> credit_limit;

@@ -62,6 +62,7 @@ void Memory::drive(Ports &p) {
   if (!offered_) {
     current_ = (rgap_p > 0 && env_.chance(rgap_p)) ? -1 : pick();
     offered_ = current_ >= 0;
+    exokay_ = offered_ && env_.chance(exokay_p);
   }
   p.m_rvalid = offered_;
   if (!offered_) return;
@@ -75,7 +76,7 @@ void Memory::drive(Ports &p) {
   }
   p.m_rid = r.id;
   p.m_rlast = r.next == r.beats - 1;
-  p.m_rresp = 0;
+  p.m_rresp = exokay_ ? 1 : 0;
   for (const Error &e : errors_)
     if (addr + 16 > e.addr && addr < e.addr + e.bytes) p.m_rresp = uint32_t(e.resp);
 }
@@ -160,6 +161,8 @@ void Memory::sample(const Ports &p) {
     if (p.m_rresp >= 2) {
       error_beats++;
       if (error_cycle[r.ctx] < 0) error_cycle[r.ctx] = env_.cycle();
+    } else if (p.m_rresp == 1) {
+      exokay_beats++;
     }
     if (last_rid_open_ && last_rid_ != r.id) interleaved++;
     if (r.next == 0)

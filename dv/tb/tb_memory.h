@@ -43,6 +43,8 @@ class Memory : public Agent {
   bool interleave = true;
   double arready_p = 1.0;
   double rgap_p = 0.0;
+  // A beat without an error answers EXOKAY instead of OKAY
+  double exokay_p = 0.0;
   // AXI_LIMIT in force per context
   std::vector<int> limit;
   // A held context's reads get no data until it is released
@@ -56,6 +58,7 @@ class Memory : public Agent {
   long reordered = 0;
   long interleaved = 0;
   long error_beats = 0;
+  long exokay_beats = 0;
   long splits_at_4k = 0;
   int max_outstanding = 0;
   std::vector<int> max_ctx_outstanding;
@@ -93,6 +96,7 @@ class Memory : public Agent {
   long order_ = 0;
   int current_ = -1;  // index into reads_ of the beat on the bus
   bool offered_ = false;
+  bool exokay_ = false;
   bool ar_pending_ = false;
   Ports last_ar_;
   uint32_t last_rid_ = 0;
