@@ -75,7 +75,8 @@ Results
 
 Measured by ``make coverage`` on the current tree. All 57 tests of
 ``TOP_TESTS`` passed, so the data of every one is merged, and the target
-passed.
+passed. The five ``ports_*`` tests were added to ``TOP_TESTS`` after this
+measurement, so their runs are not in these figures.
 
 ======================================== ===================== =====================
 figure                                   lines                 branches
@@ -347,7 +348,8 @@ broken feature would fail one of those tests. Every test runs in
 ``make test`` on both builds unless the row says otherwise. The release tests
 (``rel_*``) are in ``dv/tb/tb_tests_release.cpp``, and the tests of the
 committed region (``rate_removed``, ``iso_committed_all``, ``rate_refused``)
-in ``dv/tb/tb_tests_shares.cpp``.
+in ``dv/tb/tb_tests_shares.cpp``. The tests of the data ports (``ports_*``)
+are in ``dv/tb/tb_tests_ports.cpp``.
 
 Every run of the harness also checks, whatever the test, that every LLR matches
 the model, that ``TKEEP``, ``TLAST`` and ``TID`` are right, that no block is
@@ -361,19 +363,29 @@ it. The table leaves these out unless a test is needed to reach them.
 =============================================== ============================================ ==================================
 feature or rule                                 tests                                        fails if broken
 =============================================== ============================================ ==================================
-sample stream, TDEST, TUSER markers             every test, ``protocol``                     yes
-protocol errors counted (``STAT_PROTO``)        ``protocol``                                 yes, a TDEST mismatch may be
+sample stream, TDEST, TUSER markers             every test, ``protocol``,                    yes
+                                                ``ports_smp_markers``
+protocol errors counted (``STAT_PROTO``)        ``protocol``, ``ports_smp_markers``          yes, a TDEST mismatch may be
                                                                                              counted on either context
+``TUSER[0]`` ignored on second beats and        ``ports_smp_markers``                        yes
+``TLAST`` on first beats
+block markers after ENABLE and after a          ``ports_smp_markers``                        yes
+context reset that cut a block
 sample credits, reserve, clear                  ``burst``, ``rel_smp_space``,                yes
                                                 ``corner_reset_access``
-shared ceiling ``SMP_CEIL``, pool exhausted     ``rel_smp_space``                            yes
+shared ceiling ``SMP_CEIL``, pool exhausted     ``rel_smp_space``, ``ports_smp_ceiling``     yes
+shared pages of 16 only below 16 unspent,       ``ports_smp_ceiling``                        yes
+freed pages refill the reserve first
 drops without credit (``STAT_DROP``)            ``rel_smp_space``, ``global_reset``          yes
+drops of a FAULTED context                      ``ports_axi_resp``                           yes
 AXI reads, IDs, order, interleave, 4 KB split   every test (memory model)                    yes
 eight trackers in use                           ``rel_axi_limit``                            yes on the full build, printed
                                                                                              only on the reduced one
 ``AXI_LIMIT``, lowered with reads in flight     ``multi``, ``rel_axi_limit``                 yes
 ``CTRL.QUIESCE``, ``STATUS.QUIESCED``           ``rel_quiesce``, ``global_reset``            yes
-AXI error faults its own context only           ``axi_error``                                yes
+AXI error faults its own context only           ``axi_error``, ``ports_axi_resp``            yes
+no read presented once FAULTED                  ``ports_axi_resp``                           yes
+``EXOKAY`` is not an error                      ``ports_axi_resp``                           yes
 ``FAULT.DESC_ERR``, ``RING_CONS`` held          ``rel_desc_err``                             yes
 ``FAULT.RING_ERR``                              ``rel_ring_err``                             yes
 ``FAULT.LEN_ERR``, no vector past the           ``rel_len_err``                              yes, a faulted block may end
@@ -393,13 +405,16 @@ double-buffered channel state                   ``bank_reuse``, ``corner_reset_s
 group eligibility (channel, egress space)       ``rel_smp_space``, ``withhold``,             yes
                                                 ``iso_egress_align``
 LLR packing, ``TKEEP``, ``TLAST``, ``TID``      every test, ``iso_short_last``               yes
+an LLR beat held unchanged while ``TREADY``     every ``ports_*`` test                       yes
+is low
 LLR credits, one beat at a time                 ``llr_window``, ``trickle``,                 yes
                                                 ``trickle_heavy``
 LLR credits 65535 ahead                         ``rel_llr_credit_max``                       yes for a count of 15 bits or
                                                                                              fewer
 one sink withholding credits                    ``withhold``, ``iso_egress_align``           yes
 egress reserves and ceiling, ``EGR_RSV``        ``iso_egress_align``, ``iso_egr_rsv``,       yes, the pending-mode rule on the
-                                                ``reconfig``                                 full build only
+                                                ``reconfig``, ``ports_egr_ceiling``          full build only
+egress shared ceiling and pages left free       ``ports_egr_ceiling``                        yes
 weighted shares (``WEIGHT``)                    ``rel_weights``, ``iso_fairness``,           yes, 8:4:2:2 and odd lengths only
                                                 ``iso_fairness_odd``                         in ``measure-isolation``
 committed share of slots                        ``rel_committed``, ``iso_committed``         yes
@@ -437,6 +452,9 @@ global reset, first cycle after it              ``global_reset``, ``corner_reset
 context reset in mid-traffic, first cycle       ``ctx_reset``, ``corner_reset_access``,      yes
 after it                                        ``corner_reset_stages``
 reset frees sample and egress space             ``rel_reset_frees``                          yes
+LLR abort after a reset cuts a block, no beat   ``ports_llr_reset``, ``soak``                yes
+until ENABLE, no credit spent on a discarded
+beat
 =============================================== ============================================ ==================================
 
 The rows of the table of concurrent requests:
