@@ -167,9 +167,21 @@ register on the other side, `syn/ports.py` pairs every unit output with the
 inputs it drives in `jmd_top` and checks that the logic on both sides still
 fits the 2.5 ns period. The timing script also lists every feedthrough (a
 path from an input port to an output port of a unit), and `syn/ports.py`
-fails a connection that such a path crosses, because it does not start and
-end at a register or macro. Before placement only data pins are timed,
-because the reset input has no buffer tree until placement.
+chains a connection through it. The arrival at the driver's output, the
+delay of each feedthrough on the way and the receiver's path to its
+register, with 100 ps of wire for each hop between units, must fit the
+period. Each of these delays is the period less the path's slack and the
+budgets of its ports. A port's slack is that of its worst path, so where a
+feedthrough is the worst path of a port, the delay taken for the register
+side of that port is an upper bound. A chain can pass several units and is followed until
+it ends at a register, and one that comes back to a feedthrough it has
+already passed fails as a loop. Feedthroughs at the ports of `jmd_top` are
+listed but not chained, because their other side is outside the block.
+`make test-ports` runs `syn/ports.py` on hand-written logs of a small top
+(plain connections, chains through one and two feedthroughs, a loop and
+broken logs) and checks its verdicts against margins worked out by hand.
+Before placement only data pins are timed, because the reset input has no
+buffer tree until placement.
 
 | unit | cells | area (um^2, macros included) | worst setup slack | feedthroughs | make target |
 | --- | --- | --- | --- | --- | --- |
@@ -369,8 +381,9 @@ feature, with its reason.
   context as 16 words a page, more than it may take. When egress space is
   short this can delay an issue by a frame. That cost was not measured.
 - Paths from an input to an output of a unit (feedthroughs) remain in three
-  units, so `syn/ports.py` fails the connections they cross once the
-  neighbours' timing logs are given, and `make synth` fails with it.
+  units. `syn/ports.py` chains them with the units on either side, but
+  `make synth` has not run to its end on this tree, so it is not known
+  whether every chain fits the period.
   * `jmd_sched`: `i_ctx_state` to `o_rd_valid`. Reads leave from a register
     a cycle after they are decided, and a reset command or a fault can stop
     the context in that cycle. `jmd_ctx` takes no issue from a stopped
