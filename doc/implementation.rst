@@ -30,9 +30,21 @@ DFFHQNx1 that earlier runs used. Because each unit assumes only a register on
 the other side, ``syn/ports.py`` pairs every unit output with the inputs it
 drives in ``jmd_top`` and checks that the logic on both sides still fits the
 2.5 ns period. The timing script also lists every feedthrough (a path from an
-input port to an output port of a unit), and ``syn/ports.py`` fails a
-connection that such a path crosses, because it does not start and end at a
-register or macro. Before placement only data pins are timed, because the
+input port to an output port of a unit), and ``syn/ports.py`` chains a
+connection through it. The arrival at the driver's output, the delay of each
+feedthrough on the way and the receiver's path to its register, with 100 ps
+of wire for each hop between units, must fit the period. Each of these
+delays is the period less the path's slack and the budgets of its ports. A
+port's slack is that of its worst path, so where a feedthrough is the worst
+path of a port, the delay taken for the register side of that port is an
+upper bound. A chain can pass several units and is followed until it ends at
+a register, and one that comes back to a feedthrough it has already passed
+fails as a loop. Feedthroughs at the ports of ``jmd_top`` are listed but not
+chained, because their other side is outside the block. ``make test-ports``
+runs ``syn/ports.py`` on hand-written logs of a small top (plain
+connections, chains through one and two feedthroughs, a loop and broken
+logs) and checks its verdicts against margins worked out by hand. Before
+placement only data pins are timed, because the
 reset input has no buffer tree until placement.
 
 Unit synthesis
