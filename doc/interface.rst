@@ -85,23 +85,28 @@ context's ``Nr`` are ignored, and so is the whole second beat when NR_MAX is 8.
 Protocol rules, applied per beat in arrival order:
 
 * A beat with ``TUSER[1]`` low that does not follow a first beat is dropped
-  and counted as a protocol error.
+  and counts a protocol error in the context named by its own ``TDEST``.
 * A second beat whose ``TDEST`` differs from the first beat's, or a new first
-  beat while a second beat is expected, drops the partial vector and counts a
-  protocol error. A new first beat then starts a new vector.
-* A vector whose ``TUSER[0]`` disagrees with the block state (set inside an
-  open block, or clear on the first vector after a block end or after enable)
-  counts a protocol error. The vector is kept, and block boundaries follow
-  ``TLAST`` alone.
+  beat while a second beat is expected, drops the partial vector and counts
+  one protocol error in the context of the first beat. A second beat with the
+  wrong ``TDEST`` is dropped with it and counts nothing in its own context,
+  while a new first beat starts a new vector.
+* A stored vector whose ``TUSER[0]`` disagrees with the block state (set
+  inside an open block, or clear on the first vector after a block end or
+  after enable) counts a protocol error. The vector is kept, and block
+  boundaries follow ``TLAST`` alone.
 
 A vector is stored if its context is RUNNING or DRAINING and holds at least
-one sample credit. The credit is consumed when the first beat is accepted.
-Otherwise both beats are dropped and one drop is counted (``STAT_DROP``).
+one sample credit when the first beat is accepted, and the credit is consumed
+in that cycle. Otherwise both beats are dropped and counted as one drop
+(``STAT_DROP``). When a protocol error drops a partial vector that took a
+credit, the credit is given back to the context of its first beat.
 
 Sample credits
 ~~~~~~~~~~~~~~
 
-One credit is one vector. Credits are returned on a sideband.
+One credit is one vector, and sample space is held in pages of 16 vectors.
+Credits are returned on a sideband.
 
 =============== ======== === ==============================================
 port            width    dir meaning
@@ -112,11 +117,16 @@ o_scr_count     8        out credits granted (1 to 255), 0 when clearing
 o_scr_clear     1        out with ``o_scr_valid``: the context's credits are cleared
 =============== ======== === ==============================================
 
-When a context is enabled it is granted its reserve of 64 vectors (4 pages).
-A context whose unspent credit falls below 16 is granted one shared page
-(16 credits) when it holds fewer shared pages than its ceiling
-(``SMP_CEIL``) and a shared page is free. Pages freed after read-out refill
-the context's reserve first and are credited back. The sum of a context's
+When a context is enabled it is granted its reserve of 4 pages (64 credits).
+A context whose unspent credit falls below one page is granted a shared page
+when it holds fewer shared pages than its ceiling (``SMP_CEIL``) and a shared
+page is free. The unspent credit can only fall that low after the reserve has
+been sent, so a shared page never arrives in the same message as the reserve.
+Pages freed after read-out refill the context's reserve first and are
+credited back, and the others return to the shared pool. Credits that fall
+due for a context while an earlier grant for it is still waiting to be sent
+are added to that grant, so one message can carry, for example, a freed page
+together with the credit of a broken vector (17). The sum of a context's
 unspent credits and buffered vectors never exceeds the space it holds, so a
 channelizer that sends only with credit never loses a vector. The exact cycle
 of a credit message is free. At a context reset or at the end of a drain the
@@ -144,22 +154,39 @@ i_m_rresp       2      in  OKAY, EXOKAY, SLVERR or DECERR
 i_m_rlast       1      in
 =============== ====== === ============================================
 
-The master only reads and has no write channels. It keeps eight trackers and
-uses the tracker index as ``ARID``, so at most eight reads are outstanding and
-each ID is used by one read at a time. Responses may return in any order and
-read data may interleave across IDs. A burst never crosses a 4 KB boundary and
-is split there. Every address is a multiple of 16.
+The master only reads and has no write channels. It keeps eight trackers,
+one for each outstanding read, and uses the tracker index as ``ARID``, so each
+ID is used by one read at a time. Responses may return in any order and read
+data may interleave across IDs. A burst never crosses a 4 KB boundary and is
+split there. Every address is a multiple of 16.
 
-At most ``AXI_LIMIT`` reads (default 2) are outstanding for one context. A
-read counts from the cycle the master takes it until its last beat has been
-accepted, and a new read is taken only while the count is below the limit in
-force in that cycle. A limit lowered below the reads in flight stops the
-context's new reads at once. The reads in flight complete normally, and the
-context takes its next read once its count has fallen below the new limit.
+The master takes at most one read per cycle into a queue of two in front of
+the AR channel. A read is presented on ``ARVALID`` from the cycle after it is
+taken, or from the cycle after the read ahead of it has been accepted, and
+stays presented until the slave accepts it. While ``ARREADY`` is held high the
+queue never holds more than one read, so each read is taken in the cycle
+before its AR handshake.
+
+At most ``AXI_LIMIT`` reads are outstanding for one context. A read counts
+from the cycle it is taken up to and including the cycle after its ``RLAST``
+beat is accepted, and the master takes a read only while its context's count
+is below the limit in force in that cycle. For example, a context at its limit
+whose read ends with an ``RLAST`` beat accepted in cycle t can have its next
+read taken in cycle t+2. A new limit is in force from the cycle in which its
+write takes effect (see `AXI4-Lite registers`_), so with ``ARREADY`` held high
+every AR handshake from the next cycle on is of a read taken under the new
+limit. Reads taken before then stay in the queue and are presented as usual.
+A limit lowered below the reads in flight stops the context's new reads, the
+reads in flight complete normally, and the context's next read is taken once
+its count has fallen below the new limit.
 
 An SLVERR or DECERR on any beat of a read faults the read's context
-(``FAULT.AXI_ERR``). The rest of that burst is accepted and discarded, no
-other context is affected, and the faulted context issues no further reads.
+(``FAULT.AXI_ERR``), and no other context is affected. The rest of that burst
+is accepted and discarded. If the error beat is accepted in cycle t, the
+master takes no read of the context after cycle t+2, which is before
+``CTX_STATE`` shows FAULTED. A read taken up to then is never withdrawn. It
+stays presented until the slave accepts it, as AXI requires, and its data is
+accepted and discarded like that of the context's other reads in flight.
 
 Descriptor ring
 ~~~~~~~~~~~~~~~
@@ -301,9 +328,10 @@ ignored. Byte strobes are honoured only as a whole: a write with ``WSTRB``
 other than ``4'hF`` is ignored. A write is performed in the cycle after the
 later of its address and data has been accepted, or later if the previous
 write's response has not been taken yet, and takes effect from the cycle after
-that. A read returns the registers as they are in the cycle after
-its address has been accepted. A read and a write accepted in the same cycle
-therefore meet in one cycle, and the read returns the value before the write.
+that, which is the first cycle in which its ``BVALID`` is high. A read returns
+the registers as they are in the cycle after its address has been accepted. A
+read and a write accepted in the same cycle therefore meet in one cycle, and
+the read returns the value before the write.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -363,8 +391,9 @@ offset  name         type fields
 Reset values: CFG and CFG_ACTIVE are NR 4, NT 2, QPSK, K 4, LLR_SCALE 16,
 and CLAMP is 127. The default ``SMP_CEIL`` is 32 pages (8 in the reduced
 build) and the default egress ceiling is 8 pages (26 in the reduced build).
-Everything not listed with a default is 0. A write of ``WEIGHT`` outside 1 to
-16, ``RING_SIZE`` outside 1 to 12 or ``AXI_LIMIT`` outside 1 to 8 is ignored.
+Everything not listed with a default is 0. A write of ``WEIGHT``,
+``RING_SIZE`` or ``AXI_LIMIT`` outside the range given in the table is
+ignored.
 ``PENDING_IDX`` reads 0 while ``PENDING`` is 0. ``POOLS[7:0]`` is the number
 of shared sample pages and ``POOLS[23:16]`` the egress pages that no reserve
 holds.

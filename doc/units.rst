@@ -173,15 +173,12 @@ takes are at least two cycles apart.
 
 The following rules complete the ones in the interface specification.
 
-* A page freed after read-out is credited back to its context (a message of
-  16) as long as the unspent credit stays within the reserve of 64. Otherwise
-  it goes back to the shared pool, so a context never holds more than 64
-  unspent credits and shared pages return as soon as its channelizer stops
-  spending them.
+* A page freed after read-out is credited back to its context as long as the
+  unspent credit stays within the reserve of 64. Otherwise it goes back to the
+  shared pool, so a context never holds more than 64 unspent credits and
+  shared pages return as soon as its channelizer stops spending them.
 * Shared pages are granted to a context only between its enable and its
   flush. A context with no shared page never holds more than its reserve.
-* The credit of a vector broken by a protocol error (a new first beat or a
-  second beat of another context) is returned in a message of 1.
 * A vector dropped for lack of credit or state counts one drop and nothing
   else, and its ``TUSER[0]`` is not checked. Its ``TLAST`` still ends the
   block: an open group of that context closes with ``blk_last`` set.
