@@ -174,7 +174,8 @@ takes are at least two cycles apart.
 The following rules complete the ones in the interface specification.
 
 * A page freed after read-out is credited back to its context as long as the
-  unspent credit stays within the reserve of 64. Otherwise it goes back to the
+  unspent credit stays within the reserve of 64, counting the credit of a
+  partial vector that a protocol error could still give back. Otherwise it goes back to the
   shared pool, so a context never holds more than 64 unspent credits and
   shared pages return as soon as its channelizer stops spending them.
 * Shared pages are granted to a context only between its enable and its

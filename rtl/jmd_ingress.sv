@@ -60,6 +60,8 @@ module jmd_ingress
   logic      [              CTX_W-1:0] consume_ctx;
   logic                                refund;
   logic      [              CTX_W-1:0] refund_ctx;
+  logic                                held;
+  logic      [              CTX_W-1:0] held_ctx;
   logic                                vec_valid;
   logic      [              CTX_W-1:0] vec_ctx;
   logic                                vec_stored;
@@ -193,6 +195,8 @@ module jmd_ingress
       .o_consume_ctx (consume_ctx),
       .o_refund      (refund),
       .o_refund_ctx  (refund_ctx),
+      .o_held        (held),
+      .o_held_ctx    (held_ctx),
       .o_vec_valid   (vec_valid),
       .o_vec_ctx     (vec_ctx),
       .o_vec_stored  (vec_stored),
@@ -214,6 +218,8 @@ module jmd_ingress
       .i_consume_ctx  (consume_ctx),
       .i_refund       (refund),
       .i_refund_ctx   (refund_ctx),
+      .i_held         (held),
+      .i_held_ctx     (held_ctx),
       .i_page_free    (page_free),
       .i_page_free_ctx(page_free_ctx),
       .o_credit_avail (credit_avail),

@@ -3,7 +3,8 @@
 // Each context holds its reserve of four pages and the shared pages granted
 // to it, and we keep its unspent credit so that credits plus buffered vectors
 // never exceed that space. A freed page is credited back while the unspent
-// credit stays within the reserve, and otherwise returns to the shared pool.
+// credit, with the credit held by a partial vector that can still be
+// refunded, stays within the reserve, and otherwise returns to the shared pool.
 // Credit messages and clears wait per context and leave one per cycle.
 module jmd_ingress_credit
   import jmd_pkg::*;
@@ -18,6 +19,8 @@ module jmd_ingress_credit
     input  logic       [   CTX_W-1:0] i_consume_ctx,
     input  logic                      i_refund,
     input  logic       [   CTX_W-1:0] i_refund_ctx,
+    input  logic                      i_held,
+    input  logic       [   CTX_W-1:0] i_held_ctx,
     input  logic                      i_page_free,
     input  logic       [   CTX_W-1:0] i_page_free_ctx,
     output logic       [ NUM_CTX-1:0] o_credit_avail,
@@ -70,12 +73,14 @@ module jmd_ingress_credit
   assign shared_left = shared_used < SUM_W'(SHARED_PAGES);
 
   // Freed pages
+  // A credit taken this cycle moves to the partial vector and can come back,
+  // so it is not subtracted.
   always_comb begin
     for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
       logic [UNSPENT_W+1:0] after_free;
       after_free = (UNSPENT_W + 2)'(unspent_r[ctx]) + (UNSPENT_W + 2)'(PAGE_CREDITS) +
-          (UNSPENT_W + 2)'(i_refund && i_refund_ctx == CTX_W'(ctx)) -
-          (UNSPENT_W + 2)'(i_consume && i_consume_ctx == CTX_W'(ctx));
+          (UNSPENT_W + 2)'(i_refund && i_refund_ctx == CTX_W'(ctx)) +
+          (UNSPENT_W + 2)'(i_held && i_held_ctx == CTX_W'(ctx));
       credit_back[ctx] = i_page_free && i_page_free_ctx == CTX_W'(ctx) &&
           (after_free <= (UNSPENT_W + 2)'(RESERVE_CREDITS));
       shared_back[ctx] = i_page_free && i_page_free_ctx == CTX_W'(ctx) && !credit_back[ctx];

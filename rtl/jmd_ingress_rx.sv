@@ -3,7 +3,8 @@
 // The first beat of a vector is held until its second beat arrives, and the
 // completed vector is presented for one cycle with its word held until the
 // next completion, at least two cycles later. The credit is taken on the first
-// beat and refunded when the partial vector is broken by a protocol error.
+// beat and refunded when the partial vector is broken by a protocol error, so
+// it stays held while the vector waits for its second beat.
 module jmd_ingress_rx
   import jmd_pkg::*;
 (
@@ -22,6 +23,8 @@ module jmd_ingress_rx
     output logic       [     CTX_W-1:0] o_consume_ctx,
     output logic                        o_refund,
     output logic       [     CTX_W-1:0] o_refund_ctx,
+    output logic                        o_held,
+    output logic       [     CTX_W-1:0] o_held_ctx,
     output logic                        o_vec_valid,
     output logic       [     CTX_W-1:0] o_vec_ctx,
     output logic                        o_vec_stored,
@@ -94,6 +97,10 @@ module jmd_ingress_rx
   assign o_consume_ctx = i_smp_tdest;
   assign o_refund = broken && stored;
   assign o_refund_ctx = pending_ctx_r;
+
+  // Any beat settles the partial vector, so without one its credit stays held
+  assign o_held = pending_stored_r && !pending_flushed && !beat;
+  assign o_held_ctx = pending_ctx_r;
 
   // Partial vector
   always_ff @(posedge i_clk) begin
