@@ -52,6 +52,7 @@ constexpr uint32_t kEvtCfgErr = 8;
 constexpr uint32_t kEvtCfgBusy = 16;
 constexpr uint32_t kEvtRsvErr = 32;
 constexpr uint32_t kEvtRateErr = 64;
+constexpr uint32_t kEvtAll = 0x7F;
 
 constexpr uint32_t kFaultAxi = 1;
 constexpr uint32_t kFaultDesc = 2;

@@ -125,7 +125,7 @@ void StandIn::write_reg(uint32_t a, uint32_t d) {
       }
       break;
     case reg::kEvent: c.event &= ~d; break;
-    case reg::kEventEn: c.event_en = d & 31; break;
+    case reg::kEventEn: c.event_en = d & reg::kEvtAll; break;
     case reg::kStatClr: if (d & 1) std::fill(std::begin(c.stat), std::end(c.stat), 0); break;
     default: break;
   }
