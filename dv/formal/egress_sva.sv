@@ -26,36 +26,46 @@ module egress_sva
 );
 
   localparam int ORDER_W = PAGE_W + 1;
+  localparam int COUNT_W = $clog2(PAGES + 1);
 
   logic [  PAGES-1:0] held_r;
-  logic [  CTX_W-1:0] owner_r[PAGES];
-  logic [ORDER_W-1:0] seq_r  [PAGES];
+  logic [  CTX_W-1:0] owner_r     [                 PAGES];
+  logic [ORDER_W-1:0] seq_r       [                 PAGES];
+  logic [  PAGES-1:0] mine;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [ PAGE_W-1:0] place_page_r[NUM_CTX * 2 ** ORDER_W];
+  logic [COUNT_W-1:0] pages_r     [               NUM_CTX];
+  logic [COUNT_W-1:0] owned_count [               NUM_CTX];
+  logic [       15:0] pages_total;
+  // verilator lint_on UNUSEDSIGNAL
 
-  // Shadow map
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      held_r <= '0;
-    end else begin
-      for (int page = 0; page < PAGES; page++) begin
-        if (i_flush && held_r[page] && owner_r[page] == i_flush_ctx) begin
-          held_r[page] <= 1'b0;
-        end
-      end
-      if (i_free) begin
-        held_r[i_free_page] <= 1'b0;
-      end
-      if (i_alloc) begin
-        held_r[i_alloc_page] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_alloc) begin
-      owner_r[i_alloc_page] <= i_alloc_ctx;
-      seq_r[i_alloc_page]   <= i_live[i_alloc_ctx] ? seq_r[i_last_page[i_alloc_ctx]] + 1'b1 : '0;
-    end
-  end
+  // Shadow of the pool traffic
+  page_shadow #(
+      .PAGES   (PAGES),
+      .CONTEXTS(NUM_CTX)
+  ) u_shadow (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_alloc      (i_alloc),
+      .i_alloc_page (i_alloc_page),
+      .i_alloc_ctx  (i_alloc_ctx),
+      .i_free       (i_free),
+      .i_free_page  (i_free_page),
+      .i_free_ctx   (i_free_ctx),
+      .i_flush      (i_flush),
+      .i_flush_ctx  (i_flush_ctx),
+      .i_chain_valid(i_live),
+      .i_last_page  (i_last_page),
+      .i_in_flight  (i_in_flight),
+      .o_held       (held_r),
+      .o_owner      (owner_r),
+      .o_seq        (seq_r),
+      .o_place_page (place_page_r),
+      .o_mine       (mine),
+      .o_pages      (pages_r),
+      .o_owned_count(owned_count),
+      .o_pages_total(pages_total)
+  );
 
   a_free_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free |-> held_r[i_free_page]);
@@ -87,7 +97,7 @@ module egress_sva
 
       a_page_reachable :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          (held_r[page] && owner_r[page] == CTX_W'(ctx) && !i_in_flight[page]) |->
+          (mine[page] && owner_r[page] == CTX_W'(ctx)) |->
           i_live[ctx] && i_reading[ctx] && place <= length);
     end
   end
