@@ -19,9 +19,6 @@ constexpr int kQrMax = 384;     // sorted QR with write-back, cycles
 constexpr int kIssueToLast = 400;
 constexpr long kShareWindow = 16384;
 constexpr double kTreadyLowest = 0.5;
-// Deficit floors of the slot and QR accounts (units.rst, Scheduler shares)
-constexpr long kSlotDeficitFloor = 272;
-constexpr long kQrDeficitFloor = 17408;
 
 // Plusargs are read from the command line of the process, because the test
 // files are also linked into the self test, which has no Verilator context.
@@ -46,6 +43,20 @@ int words_of(const Mode &m, int vectors) { return (vectors * m.llrs_per_vector()
 int min_reserve(const Mode &m) { return (words_of(m, 16) + 15) / 16 + 1; }
 
 enum class Phase { running, armed, stopped, resetting, draining };
+
+// One wait of an owed context for an LLR beat
+struct Wait {
+  long cycles = 0;
+  long bound = 1;
+  long cycle = 0;
+  int ctx = -1;
+};
+
+std::string wait_text(const Wait &w) {
+  if (w.ctx < 0) return "none";
+  return std::to_string(w.cycles) + " cycles (ctx " + std::to_string(w.ctx) + ", up to cycle " + std::to_string(w.cycle) +
+         ", bound " + std::to_string(w.bound) + ")";
+}
 
 struct Armed {
   int ctx;
@@ -115,10 +126,7 @@ class Soak {
   bool idle_watch = false;
   uint32_t pools0 = 0;
   long idle_moved = 0;
-  long worst_owed = 0;
-  int worst_owed_ctx = -1;
-  long worst_owed_cycle = 0;
-  long worst_owed_bound = 0;
+  Wait longest, nearest, uncommitted;
 
   struct Tally {
     long commits = 0, busy = 0, invalid = 0, drains = 0, resets = 0, faults = 0;
@@ -223,7 +231,11 @@ void Soak::clear(int c) {
 // and no more than its ceiling. At that share it needs three QR jobs (its own
 // and the two a window may fall short by) and one 16-vector group of slots. We
 // allow twice that for the deficit, slowed by the lowest TREADY ratio, plus two
-// share windows and the issue-to-last-LLR budget.
+// share windows and the issue-to-last-LLR budget. A context whose commitment
+// was removed gets the same bound, because the RATE write lifts both its
+// deficits to one unit, which a context that was never committed can also
+// hold, and ev_shares gives a wait in progress at least the new bound from
+// that write.
 void Soak::compute_bounds() {
   long weights = 0;
   double committed = 0;
@@ -237,14 +249,6 @@ void Soak::compute_bounds() {
     if (ceiling[c] > 0) share = std::min(share, ceiling[c] / 256.0);
     const double need = 3.0 * kQrMax + 4.0 * 16;
     bound[c] = 2 * kShareWindow + kIssueToLast + long(2.0 * need / share / kTreadyLowest);
-    // A context that lived on a committed share since its last enable may
-    // have left its deficits at the floor, and climbs back one quantum per
-    // refill round, in which every context may use its own quantum first.
-    if (was_committed[c] && rate[c] == 0) {
-      const long slot_rounds = kSlotDeficitFloor / (16 * weight[c]) + 2;
-      const long qr_rounds = kQrDeficitFloor / (1024 * weight[c]) + 2;
-      bound[c] += long((slot_rounds * 4 * (16 * weights + 16) + qr_rounds * (1024 * weights + 1023)) / kTreadyLowest);
-    }
   }
 }
 
@@ -304,12 +308,10 @@ void Soak::monitor() {
       deadline[c] = now + bound[c];
     }
     const long waited = now - owed_since[c];
-    if (waited > worst_owed) {
-      worst_owed = waited;
-      worst_owed_ctx = c;
-      worst_owed_cycle = now;
-      worst_owed_bound = deadline[c] - owed_since[c];
-    }
+    const Wait wait{waited, deadline[c] - owed_since[c], now, c};
+    if (wait.cycles > longest.cycles) longest = wait;
+    if (wait.cycles * nearest.bound > nearest.cycles * wait.bound) nearest = wait;
+    if (was_committed[c] && rate[c] == 0 && wait.cycles > uncommitted.cycles) uncommitted = wait;
     if (now > deadline[c]) {
       const ExpectedBlock *head = h.sb.head(c);
       env.fail(who(c) + ": no LLR beat for " + std::to_string(waited) + " cycles (bound " +
@@ -885,10 +887,10 @@ void Soak::run() {
               "violations, %ld drops; %ld withholds, %ld trickles; %ld share changes, %ld traffic phases\n",
               tally.commits, tally.busy, tally.invalid, tally.drains, tally.resets, tally.faults, tally.violations,
               tally.drops, tally.withholds, tally.trickles, tally.share_changes, tally.phases);
-  std::printf("soak: memory %ld reads, %ld reordered, %ld interleaved beats, %ld error beats; longest wait of an owed "
-              "context %ld cycles (ctx %d, up to cycle %ld, bound %ld)\n",
-              h.memory.reads, h.memory.reordered, h.memory.interleaved, h.memory.error_beats, worst_owed, worst_owed_ctx,
-              worst_owed_cycle, worst_owed_bound);
+  std::printf("soak: memory %ld reads, %ld reordered, %ld interleaved beats, %ld error beats\n", h.memory.reads,
+              h.memory.reordered, h.memory.interleaved, h.memory.error_beats);
+  std::printf("soak: longest wait of an owed context %s; nearest its bound %s; longest with a removed commitment %s\n",
+              wait_text(longest).c_str(), wait_text(nearest).c_str(), wait_text(uncommitted).c_str());
 }
 
 void test_soak(Harness &h) {
