@@ -18,11 +18,6 @@ struct Child {
   int sym;
 };
 
-int gray_of(int s, int pam) {
-  const int i = (s + pam - 1) / 2;
-  return i ^ (i >> 1);
-}
-
 }  // namespace
 
 Qr sorted_qr(const jmd::Mode &m, const std::vector<std::vector<cd>> &h, double nv) {
@@ -121,19 +116,7 @@ std::vector<Survivor> level_step(const jmd::Mode &m, int row, const std::vector<
     double b = z[row];
     for (int j = row + 1; j < levels; j++) b -= urow[j] * ps.sym[j];
 
-    int count = 0;
-    for (int t = -(pam / 2 - 1); t <= pam / 2 - 1; t++)
-      if (b >= 2 * t * rd) count++;
-    const int c0 = 2 * count - (pam - 1);
-    const int dir = (b >= c0 * rd) ? 1 : -1;
-
-    std::vector<int> order{c0};
-    for (int d = 1; int(order.size()) < children && d < pam; d++) {
-      for (int side : {dir, -dir}) {
-        const int s = c0 + 2 * d * side;
-        if (s >= -(pam - 1) && s <= pam - 1 && int(order.size()) < children) order.push_back(s);
-      }
-    }
+    const std::vector<int> order = jmd::child_order(b, rd, pam, children);
     for (int rank = 0; rank < int(order.size()); rank++) {
       const double e = b - order[rank] * rd;
       cand.push_back(Child{ps.metric + e * e, par, rank, order[rank]});
@@ -175,13 +158,13 @@ std::vector<double> soft(const jmd::Mode &m, const Qr &qr, const std::vector<Sur
   for (int k = 0; k < m.nt; k++) {
     for (int dim = 0; dim < 2; dim++) {
       const int level = 2 * k + dim;
-      const int g0 = gray_of(dec.sym[level], pam);
+      const int g0 = jmd::gray_of(dec.sym[level], pam);
       for (int t = 0; t < bits; t++) {
         const int pos = bits - 1 - t;
         const int bit0 = (g0 >> pos) & 1;
         double mag = clamp_nats;
         for (const Survivor &s : list) {
-          if (s.valid && ((gray_of(s.sym[level], pam) >> pos) & 1) != bit0) {
+          if (s.valid && ((jmd::gray_of(s.sym[level], pam) >> pos) & 1) != bit0) {
             mag = (s.metric - dec.metric) / qr.nv;
             break;
           }

@@ -68,11 +68,6 @@ void check_mode(const Build &b, const Mode &m) {
     throw std::invalid_argument("jmd model: bad LLR scale or clamp");
 }
 
-int gray_of(int s, int pam) {
-  const int i = (s + pam - 1) / 2;
-  return i ^ (i >> 1);
-}
-
 struct Child {
   int64_t metric;
   int parent;
@@ -249,6 +244,11 @@ std::vector<int64_t> rotate(const Build &b, const QrResult &qr, const std::vecto
   return z;
 }
 
+int gray_of(int s, int pam) {
+  const int i = (s + pam - 1) / 2;
+  return i ^ (i >> 1);
+}
+
 std::vector<Survivor> root_list(const Build &b) {
   std::vector<Survivor> list(b.k_max);
   for (auto &s : list) s.sym.assign(b.levels(), 0);
@@ -277,22 +277,7 @@ std::vector<Survivor> level_step(const Build &b, const Mode &m, int row,
     for (int j = row + 1; j < levels; j++) acc -= urow[j] * ps.sym[j];
     const int64_t bres = sat(acc, kBW);
 
-    // first child by threshold count
-    int count = 0;
-    for (int t = -(pam / 2 - 1); t <= pam / 2 - 1; t++)
-      if (bres >= 2 * t * rd) count++;
-    const int c0 = 2 * count - (pam - 1);
-    const int dir = (bres >= c0 * rd) ? 1 : -1;
-
-    // Schnorr-Euchner order
-    std::vector<int> order{c0};
-    for (int d = 1; int(order.size()) < children && d < pam; d++) {
-      for (int side : {dir, -dir}) {
-        const int s = c0 + 2 * d * side;
-        if (s >= -(pam - 1) && s <= pam - 1 && int(order.size()) < children) order.push_back(s);
-      }
-    }
-
+    const std::vector<int> order = child_order(bres, rd, pam, children);
     for (int rank = 0; rank < int(order.size()); rank++) {
       const int s = order[rank];
       const int64_t e = bres - s * rd;

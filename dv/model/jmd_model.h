@@ -79,6 +79,31 @@ std::vector<int64_t> rotate(const Build &b, const QrResult &qr, const std::vecto
 // The root list: k_max entries, entry 0 valid with metric 0
 std::vector<Survivor> root_list(const Build &b);
 
+// Gray code of an odd PAM symbol s in -(pam - 1) to pam - 1
+int gray_of(int s, int pam);
+
+// Children of a real level in Schnorr-Euchner order, at most `children` of
+// them: the symbol the threshold count picks for the residual b, then its
+// neighbours in turn, starting on b's side. Both models call it, b and r_d
+// being fixed point in one and double in the other.
+template <typename T>
+std::vector<int> child_order(T b, T rd, int pam, int children) {
+  int count = 0;
+  for (int t = -(pam / 2 - 1); t <= pam / 2 - 1; t++)
+    if (b >= 2 * t * rd) count++;
+  const int c0 = 2 * count - (pam - 1);
+  const int dir = (b >= c0 * rd) ? 1 : -1;
+
+  std::vector<int> order{c0};
+  for (int d = 1; int(order.size()) < children && d < pam; d++) {
+    for (int side : {dir, -dir}) {
+      const int s = c0 + 2 * d * side;
+      if (s >= -(pam - 1) && s <= pam - 1 && int(order.size()) < children) order.push_back(s);
+    }
+  }
+  return order;
+}
+
 // One level step for real row `row`; parents and result have k_max entries.
 // urow is row `row` of QrResult::u, so urow[row] is r_d. Invalid entries carry
 // metric 0 and zero symbols here, and only their valid flag is defined.

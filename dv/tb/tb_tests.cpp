@@ -72,6 +72,13 @@ void clear_stats(Harness &h, int ctx) {
   h.sent_counts[ctx] = Harness::Counts{};
 }
 
+// Reset that gives up the context's blocks, then STAT_CLR and ENABLE
+void restart_ctx(Harness &h, int ctx) {
+  h.reset_ctx(ctx, true);
+  clear_stats(h, ctx);
+  h.enable(ctx);
+}
+
 namespace {
 
 // Steady-state rate from block completions: (cycles, vectors) between two completions
@@ -807,11 +814,7 @@ void test_axi_error(Harness &h) {
   h.memory.clear_errors();
 
   // Both reset, re-enabled and run again
-  for (int c : {1, 2}) {
-    h.reset_ctx(c, true);
-    clear_stats(h, c);
-    h.enable(c);
-  }
+  for (int c : {1, 2}) restart_ctx(h, c);
   for (int k = 0; k < 3; k++)
     for (int c : ctxs) h.send(c, h.env.uniform(10, 50), random_channel(h));
   h.finish_clean(ctxs);

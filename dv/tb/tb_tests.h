@@ -24,5 +24,6 @@ std::string mode_text(const jmd::Mode &m);
 uint32_t read_ctx(Harness &h, int ctx, uint32_t offset);
 void wait_pending_clear(Harness &h, int ctx);
 void clear_stats(Harness &h, int ctx);
+void restart_ctx(Harness &h, int ctx);
 
 }  // namespace tb

@@ -2,6 +2,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <functional>
 #include <memory>
 
 #include "tb_tests.h"
@@ -153,21 +154,41 @@ void keep_busy(Harness &h, const std::vector<int> &ctxs, bool &on) {
   });
 }
 
+// Contexts 0 to 3 (all of a smaller build) with their reads logged, and
+// background traffic on all but the victim until finish
+struct VictimRun {
+  VictimRun(Harness &harness, int victim, const std::function<CtxSetup(int)> &setup_for)
+      : h(harness), log(watch_reads(harness)) {
+    for (int c = 0; c < std::min(h.num_ctx, 4); c++) {
+      h.setup(c, setup_for(c));
+      ctxs.push_back(c);
+      if (c != victim) others.push_back(c);
+    }
+    keep_busy(h, others, busy);
+  }
+  VictimRun(const VictimRun &) = delete;
+  VictimRun &operator=(const VictimRun &) = delete;
+
+  // A last block on every context, all delivered and checked
+  void finish() {
+    busy = false;
+    for (int c : ctxs) h.send(c, h.env.uniform(10, 40), random_channel(h));
+    h.finish_clean(ctxs);
+  }
+
+  Harness &h;
+  std::shared_ptr<ReadLog> log;
+  std::vector<int> ctxs, others;
+  bool busy = true;
+};
+
 // ---------------------------------------------------------------------------
 // Descriptor faults: length 0, unaligned address and nonzero reserved fields
 
 void test_rel_desc_err(Harness &h) {
   h.start();
-  auto log = watch_reads(h);
   const int victim = 1;
-  std::vector<int> ctxs, others;
-  for (int c = 0; c < std::min(h.num_ctx, 4); c++) {
-    h.setup(c, setup_of(random_mode(h)));
-    ctxs.push_back(c);
-    if (c != victim) others.push_back(c);
-  }
-  bool busy = true;
-  keep_busy(h, others, busy);
+  VictimRun run(h, victim, [&](int) { return setup_of(random_mode(h)); });
 
   const char *names[4] = {"length 0", "address not a multiple of 16", "bits 63:40 set", "bits 127:80 set"};
   for (int kind = 0; kind < 4; kind++) {
@@ -204,19 +225,15 @@ void test_rel_desc_err(Harness &h) {
     if (cons != index)
       h.env.fail(ctx_name(victim) + ": RING_CONS " + std::to_string(cons) + " after a descriptor fault (" + names[kind] +
                  "), expected the bad descriptor's index " + std::to_string(index));
-    expect_no_reads(h, *log, victim, 3000, "after the descriptor fault");
+    expect_no_reads(h, *run.log, victim, 3000, "after the descriptor fault");
     if (read_ctx(h, victim, reg::kRingCons) != index) h.env.fail(ctx_name(victim) + ": RING_CONS moved while FAULTED");
-    for (int c : others)
+    for (int c : run.others)
       if (read_ctx(h, c, reg::kFault) != 0 || (read_ctx(h, c, reg::kCtxState) & 7) != reg::kRunning)
         h.env.fail(ctx_name(c) + " stopped or faulted with context " + std::to_string(victim));
 
-    h.reset_ctx(victim, true);
-    clear_stats(h, victim);
-    h.enable(victim);
+    restart_ctx(h, victim);
   }
-  busy = false;
-  for (int c : ctxs) h.send(c, h.env.uniform(10, 40), random_channel(h));
-  h.finish_clean(ctxs);
+  run.finish();
 }
 
 // ---------------------------------------------------------------------------
@@ -224,16 +241,10 @@ void test_rel_desc_err(Harness &h) {
 
 void test_rel_len_err(Harness &h) {
   h.start();
-  auto log = watch_reads(h);
   const int victim = 1;
-  std::vector<int> ctxs, others;
-  for (int c = 0; c < std::min(h.num_ctx, 4); c++) {
-    h.setup(c, setup_of(c == victim ? make_mode(std::min(8, h.build.nr_max), 2, 1, 8) : random_mode(h)));
-    ctxs.push_back(c);
-    if (c != victim) others.push_back(c);
-  }
-  bool busy = true;
-  keep_busy(h, others, busy);
+  VictimRun run(h, victim, [&](int c) {
+    return setup_of(c == victim ? make_mode(std::min(8, h.build.nr_max), 2, 1, 8) : random_mode(h));
+  });
 
   struct Case {
     int desc_len, stream_len;
@@ -274,14 +285,10 @@ void test_rel_len_err(Harness &h) {
     h.info(std::string("len_err: ") + cs.what + " (descriptor " + std::to_string(cs.desc_len) + ", stream " +
            std::to_string(cs.stream_len) + "): LEN_ERR after " + std::to_string(h.dec.beats[victim] - beats) +
            " LLR beats, " + std::to_string(16 * (h.dec.beats[victim] - beats) / lpv) + " vectors at most");
-    expect_no_reads(h, *log, victim, 2000, "after the length fault");
-    h.reset_ctx(victim, true);
-    clear_stats(h, victim);
-    h.enable(victim);
+    expect_no_reads(h, *run.log, victim, 2000, "after the length fault");
+    restart_ctx(h, victim);
   }
-  busy = false;
-  for (int c : ctxs) h.send(c, h.env.uniform(10, 40), random_channel(h));
-  h.finish_clean(ctxs);
+  run.finish();
 }
 
 // ---------------------------------------------------------------------------
@@ -289,18 +296,12 @@ void test_rel_len_err(Harness &h) {
 
 void test_rel_ring_err(Harness &h) {
   h.start();
-  auto log = watch_reads(h);
   const int victim = 1;
-  std::vector<int> ctxs, others;
-  for (int c = 0; c < std::min(h.num_ctx, 4); c++) {
+  VictimRun run(h, victim, [&](int c) {
     CtxSetup s = setup_of(random_mode(h));
     if (c == victim) s.ring_log2 = 2;
-    h.setup(c, s);
-    ctxs.push_back(c);
-    if (c != victim) others.push_back(c);
-  }
-  bool busy = true;
-  keep_busy(h, others, busy);
+    return s;
+  });
   const uint32_t base = reg::ctx(victim, 0);
 
   // RING_PROD 5 ahead of RING_CONS 0 on a ring of 4. Reads are quiesced
@@ -314,7 +315,7 @@ void test_rel_ring_err(Harness &h) {
   h.regs.write(base + reg::kRingProd, uint16_t(cons + 5));
   expect_fault(h, victim, reg::kFaultRing);
   h.regs.write(reg::kCtrl, 0);
-  expect_no_reads(h, *log, victim, 3000, "after the ring fault");
+  expect_no_reads(h, *run.log, victim, 3000, "after the ring fault");
   if (read_ctx(h, victim, reg::kRingCons) != cons) h.env.fail(ctx_name(victim) + ": RING_CONS moved after the ring fault");
 
   // ENABLE and DRAIN do not apply to a FAULTED context
@@ -323,9 +324,7 @@ void test_rel_ring_err(Harness &h) {
   h.env.run(200);
   h.expect_reg(base + reg::kCtxState, reg::kFaulted | (read_ctx(h, victim, reg::kCtxState) & 0xF00),
                "CTX_STATE after ENABLE and DRAIN on a FAULTED context");
-  h.reset_ctx(victim, true);
-  clear_stats(h, victim);
-  h.enable(victim);
+  restart_ctx(h, victim);
 
   // A descriptor read held in memory with SLVERR, then the ring fault, the
   // event cleared, and then the error beat: the causes accumulate, no new event
@@ -348,13 +347,9 @@ void test_rel_ring_err(Harness &h) {
   h.expect_reg(base + reg::kEvent, 0, "EVENT after a second fault on a FAULTED context");
   if ((h.regs.read(reg::kIrqStatus) >> victim) & 1) h.env.fail("IRQ_STATUS set by a second fault on a FAULTED context");
   h.memory.clear_errors();
-  h.reset_ctx(victim, true);
-  clear_stats(h, victim);
-  h.enable(victim);
+  restart_ctx(h, victim);
 
-  busy = false;
-  for (int c : ctxs) h.send(c, h.env.uniform(10, 40), random_channel(h));
-  h.finish_clean(ctxs);
+  run.finish();
 }
 
 // ---------------------------------------------------------------------------
@@ -895,9 +890,7 @@ void fault_race(Harness &h, bool reset_race) {
   h.info(std::string(reset_race ? "reset_fault" : "w1c_race") + ": o_irq rose " + std::to_string(lead) +
          " cycles after the SLVERR beat");
   h.expect_reg(base + reg::kFault, reg::kFaultAxi, "FAULT after the error beat");
-  h.reset_ctx(victim, true);
-  clear_stats(h, victim);
-  h.enable(victim);
+  restart_ctx(h, victim);
 
   // CTX_STATE first shows FAULTED at S-1: a read accepted in S-3 shows S-2, one in S-2 shows S-1
   for (int d : {-3, -2}) {
@@ -910,9 +903,7 @@ void fault_race(Harness &h, bool reset_race) {
     if (state != want)
       h.env.fail(ctx_name(victim) + ": CTX_STATE read accepted at S" + std::to_string(d) + " shows " + std::to_string(state) +
                  ", expected " + std::to_string(want) + ", since EVENT.FAULT is set one cycle after CTX_STATE first shows FAULTED");
-    h.reset_ctx(victim, true);
-    clear_stats(h, victim);
-    h.enable(victim);
+    restart_ctx(h, victim);
   }
 
   const std::vector<int> offsets = reset_race ? std::vector<int>{-4, -3, -2, -1, 0} : std::vector<int>{-3, -2, -1, 0, 1, 2};

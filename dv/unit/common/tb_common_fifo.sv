@@ -50,18 +50,6 @@ module tb_common_fifo #(
   int unsigned             burst_pops;
   int unsigned             consumer_percent;
 
-  function automatic logic [WIDTH-1:0] random_word();
-    logic [WIDTH-1:0] word;
-    bit   [     63:0] chunk;
-    for (int i = 0; i < WIDTH; i++) begin
-      if (i % 64 == 0) begin
-        chunk = rng.next();
-      end
-      word[i] = chunk[i%64];
-    end
-    return word;
-  endfunction
-
   function automatic void error(string text);
     if (errors < 10) begin
       $display("FAIL %s: %s at %0t", NAME, text, $time);
@@ -74,7 +62,7 @@ module tb_common_fifo #(
     rst_n = 1'b0;
     repeat (cycles) begin
       push_valid = rng.chance(50);
-      push_data  = random_word();
+      push_data  = tb_word#(WIDTH)::random(rng);
       pop_ready  = rng.chance(50);
       @(negedge i_clk);
       if (push_ready || pop_valid) begin
@@ -110,7 +98,7 @@ module tb_common_fifo #(
     end
 
     push_valid = rng.chance(push_percent);
-    push_data  = random_word();
+    push_data  = tb_word#(WIDTH)::random(rng);
     pop_ready  = rng.chance(pop_percent);
     if (pop_valid && pop_ready) begin
       signature = {signature[62:0], signature[63]} ^ 64'(pop_data);

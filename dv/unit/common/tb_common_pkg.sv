@@ -27,6 +27,23 @@ package tb_common_pkg;
     endfunction
   endclass
 
+  // A random word of any width, filled 64 bits at a time from the low end
+  class tb_word #(
+      parameter int WIDTH = 64
+  );
+    static function logic [WIDTH-1:0] random(tb_random rng);
+      logic [WIDTH-1:0] word;
+      bit   [     63:0] chunk;
+      for (int i = 0; i < WIDTH; i++) begin
+        if (i % 64 == 0) begin
+          chunk = rng.next();
+        end
+        word[i] = chunk[i%64];
+      end
+      return word;
+    endfunction
+  endclass
+
   int unsigned checks_finished = 0;
   int unsigned total_errors = 0;
 

@@ -43,18 +43,6 @@ module tb_common_ram_1r1w #(
   int unsigned             collisions;
   bit          [     63:0] signature;
 
-  function automatic logic [WIDTH-1:0] random_word();
-    logic [WIDTH-1:0] word;
-    bit   [     63:0] chunk;
-    for (int i = 0; i < WIDTH; i++) begin
-      if (i % 64 == 0) begin
-        chunk = rng.next();
-      end
-      word[i] = chunk[i%64];
-    end
-    return word;
-  endfunction
-
   function automatic void error(string text);
     if (errors < 10) begin
       $display("FAIL %s: %s at %0t", NAME, text, $time);
@@ -80,7 +68,7 @@ module tb_common_ram_1r1w #(
 
     we = rng.chance(write_percent);
     waddr = ADDR_W'(rng.below(DEPTH));
-    wdata = random_word();
+    wdata = tb_word#(WIDTH)::random(rng);
     re = rng.chance(read_percent);
     raddr = rng.chance(25) ? waddr : ADDR_W'(rng.below(DEPTH));
     read_pending = re;
@@ -115,7 +103,7 @@ module tb_common_ram_1r1w #(
     for (int i = 0; i < DEPTH; i++) begin
       we = 1'b1;
       waddr = ADDR_W'(i);
-      wdata = random_word();
+      wdata = tb_word#(WIDTH)::random(rng);
       model[i] = wdata;
       @(negedge i_clk);
     end

@@ -40,18 +40,6 @@ module tb_common_ram_sp #(
   int unsigned             reads;
   bit          [     63:0] signature;
 
-  function automatic logic [WIDTH-1:0] random_word();
-    logic [WIDTH-1:0] word;
-    bit   [     63:0] chunk;
-    for (int i = 0; i < WIDTH; i++) begin
-      if (i % 64 == 0) begin
-        chunk = rng.next();
-      end
-      word[i] = chunk[i%64];
-    end
-    return word;
-  endfunction
-
   function automatic void error(string text);
     if (errors < 10) begin
       $display("FAIL %s: %s at %0t", NAME, text, $time);
@@ -77,7 +65,7 @@ module tb_common_ram_sp #(
     en = rng.chance(en_percent);
     we = rng.chance(write_percent);
     addr = ADDR_W'(rng.below(DEPTH));
-    wdata = random_word();
+    wdata = tb_word#(WIDTH)::random(rng);
     read_pending = en && !we;
     if (en && we) begin
       model[addr] = wdata;
@@ -105,7 +93,7 @@ module tb_common_ram_sp #(
       en = 1'b1;
       we = 1'b1;
       addr = ADDR_W'(i);
-      wdata = random_word();
+      wdata = tb_word#(WIDTH)::random(rng);
       model[i] = wdata;
       @(negedge i_clk);
     end

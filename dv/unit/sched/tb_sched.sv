@@ -272,14 +272,9 @@ module tb_sched;
     rsv_seen = 1'b0;
     rsv_late = 1'b0;
     for (int c = 0; c < N; c++) begin
-      ing_blk[c] = 0;
-      ing_off[c] = 0;
-      ing_hide[c] = 0;
+      flush_context(c);
       ing_stale[c] = 0;
       hidden_shown[c] = 0;
-      rd_active[c] = 0;
-      job_next[c] = 0;
-      job_wait[c] = 0;
       egr_used[c] = 0;
       st[c] = CTX_DISABLED;
       ep[c] = '0;
@@ -290,16 +285,8 @@ module tb_sched;
       grants[c] = 0;
       faults[c] = 0;
       qr_cycles[c] = 0;
-      for (int b = 0; b < 2; b++) begin
-        bk_state[c][b] = BANK_FREE;
-        bk_blk[c][b] = -1;
-        bk_drain_timer[c][b] = 0;
-      end
       for (int k = 0; k < EGR_DELAY; k++) begin
         egr_hist[c][k] = cfg_egr_cap[c];
-      end
-      for (int n = 0; n < MAX_BLOCKS; n++) begin
-        blk_issued[c][n] = 0;
       end
     end
     qr_queue.delete();
