@@ -272,13 +272,12 @@ Every check comes from ``interface.rst`` and the bit-exact model:
   capped by its ceiling), allows three 384-cycle QR jobs and one 16-vector
   group at that share, doubles it, divides it by the lowest TREADY ratio and
   adds two 16,384-cycle share windows and the 400-cycle issue-to-LLR budget.
-  A context whose committed share went back to 0 since its last enable may
-  have left its deficits at their floors (``units.rst``, "Scheduler shares"),
-  so its bound also allows the refill rounds of every context that it needs
-  to climb back. At seed 1 the bounds start at 49,381 to 60,190 cycles in the
-  reduced build and 55,403 to 281,881 cycles in the full build. A weight-1
-  context in the full build can have a bound of over a million cycles, so
-  the watchdog is loose for such contexts.
+  A ``RATE`` write lifts the context's deficits (``units.rst``, "Scheduler
+  shares"), so a context whose commitment was removed gets the same bound as
+  any other. A weight-1 context in the full build can have a bound of over a
+  million cycles, so the watchdog is loose for such contexts. At seeds 1 to 3
+  no wait came within 8.2% of its bound (6,500 of 79,304 cycles, full build,
+  seed 3).
 * A faulted context shows ``FAULT.AXI_ERR`` and its own ``IRQ_STATUS`` bit, and
   no other context's bit is ever set. Only the fault event is enabled, so
   ``o_irq`` may be high only while an error is armed or being recovered. The
@@ -314,8 +313,9 @@ The ten reduced runs compared 4,836,547 vectors in 67,854 blocks with the
 model, through 836 drains, 1,926 resets and 755 AXI faults. The longest any
 owed context waited for a beat was 33,478 cycles (seed 5, bound 1,826,234).
 In the full build the longest wait was 213,530 cycles (seed 2), by a context
-whose rate had gone from 15 to 0 and whose weight from 5 to 1, which fits the
-deficit climb described above. On a loaded eight-core machine
+whose rate had gone from 15 to 0 and whose weight from 5 to 1. That run came
+before a ``RATE`` write lifted the deficits. On this tree the longest wait at
+seeds 1 to 3 was 21,391 cycles (full build, seed 2). On a loaded eight-core machine
 ``test-top-reduced-soak`` ran in 21 to 37 s, ``test-top-soak`` in 35 to 83 s,
 a reduced run of 2,000,000 cycles in 1.5 to 4 minutes and a full-build run of
 1,000,000 cycles in 11 to 13 minutes.

@@ -463,7 +463,7 @@ void test_rel_regs(Harness &h) {
     uint32_t value;
   };
   const Field fields[] = {{b1 + reg::kRate, "RATE", 0x00A50037},       {b1 + reg::kCfgClamp, "CFG_CLAMP", 0x55},
-                          {b1 + reg::kEventEn, "EVENT_EN", 0x3F},      {b1 + reg::kSmpCeil, "SMP_CEIL", 3},
+                          {b1 + reg::kEventEn, "EVENT_EN", 0x7F},      {b1 + reg::kSmpCeil, "SMP_CEIL", 3},
                           {b1 + reg::kRingBaseHi, "RING_BASE_HI", 0xA7}, {b1 + reg::kRingBaseLo, "RING_BASE_LO", 0xBEEF1230},
                           {reg::kCtrl, "CTRL", 1}};
   for (const Field &f : fields) {
