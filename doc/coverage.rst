@@ -73,9 +73,9 @@ The runs themselves (log, exit status and coverage data of each test) are in
 Results
 -------
 
-Measured by ``make coverage`` on the current tree. All 57 tests of
-``TOP_TESTS`` passed, so the data of every one is merged, and the target
-passed.
+Measured by ``make coverage`` on the current tree before the control tests
+(``ctl_*``) were added. All 57 tests of ``TOP_TESTS`` passed, so the data of
+every one is merged, and the target passed.
 
 ======================================== ===================== =====================
 figure                                   lines                 branches
@@ -347,7 +347,9 @@ broken feature would fail one of those tests. Every test runs in
 ``make test`` on both builds unless the row says otherwise. The release tests
 (``rel_*``) are in ``dv/tb/tb_tests_release.cpp``, and the tests of the
 committed region (``rate_removed``, ``iso_committed_all``, ``rate_refused``)
-in ``dv/tb/tb_tests_shares.cpp``.
+in ``dv/tb/tb_tests_shares.cpp``. The control tests (``ctl_stop``,
+``ctl_commit``, ``ctl_quiesce``) are in ``dv/tb/tb_tests_control.cpp``, and
+``ctl_quiesce`` is a known issue (see the README).
 
 Every run of the harness also checks, whatever the test, that every LLR matches
 the model, that ``TKEEP``, ``TLAST`` and ``TID`` are right, that no block is
@@ -372,7 +374,8 @@ AXI reads, IDs, order, interleave, 4 KB split   every test (memory model)       
 eight trackers in use                           ``rel_axi_limit``                            yes on the full build, printed
                                                                                              only on the reduced one
 ``AXI_LIMIT``, lowered with reads in flight     ``multi``, ``rel_axi_limit``                 yes
-``CTRL.QUIESCE``, ``STATUS.QUIESCED``           ``rel_quiesce``, ``global_reset``            yes
+``CTRL.QUIESCE``, ``STATUS.QUIESCED``           ``rel_quiesce``, ``global_reset``,           yes, the cycle of effect fails in
+                                                ``ctl_quiesce``                              ``ctl_quiesce``
 AXI error faults its own context only           ``axi_error``                                yes
 ``FAULT.DESC_ERR``, ``RING_CONS`` held          ``rel_desc_err``                             yes
 ``FAULT.RING_ERR``                              ``rel_ring_err``                             yes
@@ -412,19 +415,24 @@ refused, ``EVENT.RATE_ERR``, in every state
 committed share of QR time                      ``iso_qr_share``                             ``measure-isolation`` only
 ceiling share of slots                          ``rel_ceiling``                              yes
 ceiling share of QR time                        none                                         no
-configuration commit, pending, busy             ``reconfig``, ``rel_commit_race``            yes
+configuration commit, pending, busy             ``reconfig``, ``rel_commit_race``,           yes
+                                                ``ctl_commit`` (while DISABLED)
 context states, enable, drain, reset            ``ctx_reset``, ``drain``, ``rel_drain``,     yes
-                                                ``rel_regs``, ``corner_reset_stages``
+                                                ``rel_regs``, ``corner_reset_stages``,
+                                                ``ctl_stop``
 no descriptor read while DRAINING, drain        ``rel_drain``                                yes
 waits for LLR credits, RESET while DRAINING
 commands that do not apply are ignored          ``rel_regs``, ``rel_ring_err``,              yes
-                                                ``corner_reset_access``
-epoch                                           ``ctx_reset``, ``rel_regs`` (wraps)          yes
+                                                ``corner_reset_access``, ``ctl_stop``
+epoch                                           ``ctx_reset``, ``rel_regs`` (wraps),         yes, a second RESET while
+                                                ``ctl_quiesce`` (second RESET)               RESETTING fails in ``ctl_quiesce``
 statistics ``STAT_*``, ``STAT_CLR``             every test (``finish_clean``), ``rel_regs``  yes
+                                                ``ctl_stop`` (kept by a drain or reset),
+                                                ``ctl_commit`` (``STAT_BLK``)
 register reset values, ranges, RO fields,       ``regs``, ``rel_regs``                       yes
 strobes, unmapped addresses, while-disabled
 ``EVENT`` W1C, ``EVENT_EN``, ``IRQ_STATUS``,    ``regs``, ``rel_regs``, ``axi_error``,       yes
-``o_irq``                                       ``rel_w1c_race``
+``o_irq``                                       ``rel_w1c_race``, ``ctl_commit``
 cycle a write takes effect and a read samples   ``regs_timing_clear``, ``regs_timing_cmd``,  yes
                                                 ``regs_timing_reset``, ``rel_w1c_race``
 cycle each event is set                         ``rel_event_timing`` (CFG_ERR, CFG_BUSY,     yes
@@ -451,7 +459,9 @@ RING_PROD written while descriptors are read    ``rel_prod_in_force``           
 RESET while the context's QR job runs           ``corner_reset_stages``                      passes
 RESET in the cycle a fault is raised            ``rel_reset_fault``                          passes
 RING_PROD or commit while DRAINING or           ``rel_drain`` (DRAINING),                    passes
-RESETTING, undone at completion                 ``regs_timing_reset`` (RESETTING)
+RESETTING, undone at completion                 ``regs_timing_reset`` (RESETTING),
+                                                ``ctl_stop`` (both, in the first DISABLED
+                                                cycle of a drain)
 two contexts' credit messages                   every test with several contexts             passes, a lost message shows only
                                                                                              as a hang
 a fault on a FAULTED context                    ``rel_ring_err``                             passes
@@ -476,9 +486,10 @@ prints the windows from the first block on without checking them.
 takes effect, two cycles after its address and data were accepted, to the
 issue of the first vector of the context's next group.
 
-Not tested at the top level: the ceiling share of QR time, a DRAIN that gives
-way to a fault in its cycle or the next, and descriptors read at most two
-ahead. The committed share of QR time is checked only through
-``make measure-isolation``.
+Not tested at the top level: the ceiling share of QR time and descriptors read
+at most two ahead. The committed share of QR time is checked only through
+``make measure-isolation``. ``ctl_stop`` performs a DRAIN in each cycle from
+four before to two after the cycle in which a fault is raised, and the context
+ends FAULTED every time.
 ``rel_index_wrap`` takes about 5.5 million cycles (220 to 370 s) and runs only
 through ``make measure-release``.

@@ -32,7 +32,7 @@ uint64_t Estimator::place_channel(int ctx, const std::vector<uint8_t> &bytes) {
   Ctx &x = ctx_[ctx];
   const uint64_t size = (bytes.size() + 15) & ~uint64_t(15);
   // Now and then start just below a 4 KB line so the fetch must be split
-  if (env_.chance(0.25) && size > 16) {
+  if (env_.chance(straddle_p) && size > 16) {
     uint64_t line = (x.channel_cursor | 0xFFF) + 1;
     const uint64_t back = 16 * uint64_t(env_.uniform(1, int(size / 16) - 1));
     // The cursor can already lie closer to the line than that, and starting

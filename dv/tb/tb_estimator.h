@@ -30,6 +30,8 @@ class Estimator : public ReadChecker {
 
   // A held context posts nothing until released
   std::vector<bool> hold;
+  // Chance that a channel block starts just below a 4 KB line, so that its fetch is split
+  double straddle_p = 0.25;
   // Descriptors queued but not yet doorbelled
   size_t unposted(int ctx) const { return ctx_[ctx].queue.size(); }
   // Doorbell writes posted but not yet done
