@@ -78,7 +78,7 @@ foreach name [lsort -unique $names] {
 set feedthroughs 0
 foreach out $outputs {
   set reached {}
-  foreach pin [all_fanin -to [get_ports $out] -startpoints_only -flat] {
+  foreach pin [get_fanin -to [get_ports $out] -startpoints_only -flat] {
     set name [regsub {\[[0-9]+\]$} [get_full_name $pin] {}]
     if { $name in $inputs } {
       lappend reached $name
