@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Runs one design through the OpenROAD flow with syn/config.mk.
 # usage, from the repository root:
-#   syn/flow.sh synth|sta|layout WORK DESIGN LIST.f [PARAMS] [BLACKBOXES]
+#   syn/flow.sh synth|sta|layout|whole WORK DESIGN LIST.f [PARAMS] [BLACKBOXES]
 set -euo pipefail
 
 mode=$1
@@ -29,7 +29,7 @@ done
 # The flow does not track the config or the SDC, so every run starts afresh.
 mkdir -p "$work"
 work=$(cd "$work" && pwd)
-if [[ $mode != sta ]]; then
+if [[ $mode == synth || $mode == layout ]]; then
   rm -rf "$work"/{logs,objects,reports,results} "$work"/*.log
 fi
 files=$("$syn_dir/flist.sh" files "$list") || fail "sources incomplete"
@@ -61,6 +61,38 @@ timing() {
     || fail "OpenSTA failed, see $work/sta.log"
 }
 
+# Both corners on a stitched netlist, WORK/DESIGN.v. The run fails unless
+# every result line is there with a slack of zero or more.
+whole_timing() {
+  local wc_libs bc_libs lib check line slack status=0
+  local whole_netlist=$work/$design.v log=$work/top_sta.log
+  wc_libs=$(flow print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
+  bc_libs=$(flow print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')
+  [[ -n $wc_libs && -n $bc_libs ]] || fail "no corner libraries"
+  for lib in $wc_libs $bc_libs; do
+    [[ -f $lib ]] || fail "$lib missing"
+  done
+  [[ -f $whole_netlist ]] || fail "$whole_netlist missing"
+  JMD_WC_LIBS="$wc_libs" JMD_BC_LIBS="$bc_libs" JMD_NETLIST=$whole_netlist JMD_DESIGN=$design \
+    JMD_SDC=$syn_dir/constraint.sdc \
+    sta -no_init -no_splash -exit "$syn_dir/top_sta.tcl" > "$log" 2>&1 \
+    || fail "OpenSTA failed, see $log"
+  for check in "setup all" "setup crossing" "hold all" "hold crossing"; do
+    line=$(grep -m 1 "^$check: " "$log") || { echo "error: no $check line in $log" >&2; status=1; continue; }
+    echo "$line"
+    slack=${line#"$check: "}
+    slack=${slack%% *}
+    if [[ ! $slack =~ ^-?[0-9]+\.[0-9]+$ ]]; then
+      echo "error: no slack in the $check line" >&2
+      status=1
+    elif [[ $slack == -* ]]; then
+      echo "error: $check slack is negative" >&2
+      status=1
+    fi
+  done
+  [[ $status == 0 ]] || fail "timing not met or not complete, see $log"
+}
+
 case $mode in
   synth)
     flow "$netlist" > "$work/flow.log" 2>&1 || fail "synthesis failed, see $work/flow.log"
@@ -69,6 +101,10 @@ case $mode in
 
   sta)
     timing
+    ;;
+
+  whole)
+    whole_timing
     ;;
 
   layout)

@@ -59,8 +59,8 @@ SYN_PNR_UNITS ?= jmd_ctx jmd_csr jmd_sched jmd_soft jmd_jobq jmd_ingress \
 	jmd_rsqrt jmd_sqrd_scalar jmd_sqrd_ctrl jmd_sqrd_lane jmd_sqrd_tree jmd_sqrd_wb jmd_sqrd_load \
 	jmd_sqrd_job jmd_sqrd_tag jmd_sqrd_matrix jmd_sqrd_operand jmd_sqrd_accum jmd_sqrd_result
 
-.PHONY: synth synth-report syn-stage pnr pnr-report synth-reduced stitch-reduced gate-reset gate-reset-top \
-	gate-smoke
+.PHONY: synth synth-report syn-stage pnr pnr-report synth-reduced stitch-reduced sta-reduced gate-reset \
+	gate-reset-top gate-smoke
 
 # Full build: every unit, the level stage and the glue, then the table
 synth: $(SYN_UNITS:%=synth-%) synth-glue synth-report
@@ -150,6 +150,13 @@ stitch-reduced: FORCE
 $(SYN_REDUCED_NETLIST):
 	@echo "error: $@ missing, run make synth-reduced" >&2
 	@exit 1
+
+# Timing of the stitched netlist as a whole
+# Setup at WC and hold at BC on every path, whatever parts and units it
+# crosses, with one margin for the wires that the netlist does not have
+# (syn/top_sta.tcl).
+sta-reduced: $(SYN_REDUCED_NETLIST)
+	syn/flow.sh whole $(SYN_WORK)/reduced-top jmd_top rtl/jmd_reduced.f
 
 # Gate-level checks
 # The platform's cell models and the macro models of rtl/asap7 stand in for
