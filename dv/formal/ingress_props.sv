@@ -27,6 +27,8 @@ module ingress_props
   localparam int ORDER_W = PAGE_W + 1;
   localparam int COUNT_W = $clog2(PAGES + 1);
   localparam int UNREAD_W = $clog2(SMP_WORDS + 1) + 1;
+  localparam int RESERVE_CREDITS = SMP_RSV_PAGES * SMP_PAGE_WORDS;
+  localparam int CREDIT_SUM_W = $clog2(RESERVE_CREDITS + 1) + 1;
   localparam int FREE_DELAY = 3;
   localparam logic [SLOT_W-1:0] PAGE_END = SLOT_W'(SMP_PAGE_WORDS);
   localparam logic [SLOT_W-1:0] LAST_SLOT = SLOT_W'(SMP_PAGE_WORDS - 1);
@@ -77,6 +79,7 @@ module ingress_props
   logic      [   ORDER_W-1:0] length        [               NUM_CTX];
   logic      [  UNREAD_W-1:0] unread_r      [               NUM_CTX];
   logic      [           1:0] read_gap_r;
+  logic      [   NUM_CTX-1:0] enabled_r;
 
   jmd_ingress u_dut (
       .i_clk         (i_clk),
@@ -158,6 +161,15 @@ module ingress_props
     end
   end
 
+  // Contexts enabled since their last flush
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enabled_r <= '0;
+    end else begin
+      enabled_r <= (enabled_r | i_ctx_enable) & ~i_ctx_flush;
+    end
+  end
+
   // Users of the unit
   // m_read_spacing: jmd_sched spaces reads at least four cycles apart.
   // m_read_stored: jmd_sched reads only vectors of groups it has taken, and
@@ -166,6 +178,9 @@ module ingress_props
   // m_enable_idle: jmd_ctx enables a context only from DISABLED, which it
   // enters once the busy flags have fallen, and never in the cycle of its
   // flush.
+  // m_enable_flushed: a context leaves DISABLED only by its enable and
+  // comes back to it only after its flush, so jmd_ctx never enables a
+  // context twice without a flush in between.
   // m_alloc_offered is no rule of the users. It stands for the credit
   // accounting, which should leave a page in the pool whenever one is taken
   // (a_alloc_ready in simulation) and is not proved here.
@@ -181,6 +196,7 @@ module ingress_props
     always_comb begin
       if (i_rst_n) begin
         m_enable_idle : assume (!i_ctx_enable[ctx] || (!ctx_busy[ctx] && !i_ctx_flush[ctx]));
+        m_enable_flushed : assume (!i_ctx_enable[ctx] || !enabled_r[ctx]);
       end
     end
   end
@@ -234,6 +250,15 @@ module ingress_props
     end
   end
 
+  // Invariant for the credit proof: only a partial vector holds a credit
+  if (!CHAIN) begin : g_partial
+    always_comb begin
+      if (i_rst_n) begin
+        h_held_partial : assert (!u_dut.u_rx.pending_stored_r || u_dut.u_rx.pending_r);
+      end
+    end
+  end
+
   if (CHAIN) begin : g_owner
     always_comb begin
       if (i_rst_n) begin
@@ -280,6 +305,38 @@ module ingress_props
               !u_dut.u_credit.live_r[ctx] &&
               !(u_dut.u_rx.pending_r && u_dut.u_rx.pending_stored_r &&
                 u_dut.u_rx.pending_ctx_r == CTX_W'(ctx)) &&
+              !(u_dut.vec_valid && u_dut.vec_stored && u_dut.vec_ctx == CTX_W'(ctx))));
+        end
+      end
+    end
+
+    // Sample credits of the context. The rules task alone checks them,
+    // because the chain task cuts the credit unit off the receiver.
+    if (!CHAIN) begin : g_credit
+      logic                    held;
+      logic [CREDIT_SUM_W-1:0] unspent;
+
+      assign held = u_dut.u_rx.pending_stored_r && u_dut.u_rx.pending_ctx_r == CTX_W'(ctx);
+      assign unspent = CREDIT_SUM_W'(u_dut.u_credit.unspent_r[ctx]);
+
+      // A partial vector that took a credit can still give it back through
+      // a protocol error, so its credit counts against the reserve
+      always_comb begin
+        if (i_rst_n) begin
+          p_unspent_reserve : assert (unspent <= CREDIT_SUM_W'(RESERVE_CREDITS));
+          p_credit_reserve :
+          assert (unspent + CREDIT_SUM_W'(held) <= CREDIT_SUM_W'(RESERVE_CREDITS));
+        end
+      end
+
+      // Invariant for the induction: between its flush and its next enable a
+      // context has no credit, takes no shared page and has nothing stored,
+      // on its way to the RAM or waiting to be freed
+      always_comb begin
+        if (i_rst_n) begin
+          h_idle_credit :
+          assert (enabled_r[ctx] || (unspent == '0 && !u_dut.u_credit.live_r[ctx] && !held &&
+              unread_r[ctx] == '0 && !free_pending[ctx] &&
               !(u_dut.vec_valid && u_dut.vec_stored && u_dut.vec_ctx == CTX_W'(ctx))));
         end
       end
