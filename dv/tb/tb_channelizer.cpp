@@ -54,6 +54,18 @@ bool Channelizer::start_next() {
     forced_.pop_front();
     return true;
   }
+  if (!partials_.empty()) {
+    const int c = partials_.front();
+    if (credits_[c] < 1) return false;
+    partials_.pop_front();
+    Beat b;
+    b.tdest = uint32_t(c);
+    b.tuser = 2;
+    for (int f = 0; f < 8; f++) b.data[f] = uint32_t(env_.rng()());
+    b.credit_ctx = c;
+    beats_.push_back(b);
+    return true;
+  }
   if (env_.chance(idle_p)) return false;
 
   // Round robin over contexts that have a vector and the credit for its first beats

@@ -39,6 +39,9 @@ class Channelizer : public Agent {
   void expect_credits(int ctx) { enabled_[ctx] = true; }
   // Sends one vector at the next opportunity whether or not it has credit
   void force(const SampleVector &v) { forced_.push_back(v); }
+  // Sends a first beat of the context with its credit and no second beat, so
+  // the vector stays partial until the next beat on the stream breaks it
+  void partial(int ctx) { partials_.push_back(ctx); }
   // Puts a protocol violation in front of the context's vector number `at`
   // (counted from the first vector sent), or its next vector when at is negative
   void inject(int ctx, Violation v, int other_ctx = 0, long at = -1);
@@ -94,6 +97,7 @@ class Channelizer : public Agent {
   std::vector<std::deque<SampleVector>> queue_;
   std::vector<std::deque<Pending>> violations_;
   std::deque<SampleVector> forced_;
+  std::deque<int> partials_;
   std::vector<int> credits_;
   std::vector<bool> enabled_;
   std::vector<long> clears_;

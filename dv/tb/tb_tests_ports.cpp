@@ -560,11 +560,136 @@ void test_ports_llr_reset(Harness &h) {
   expect_held(h, *hold);
 }
 
+// ---------------------------------------------------------------------------
+// A partial vector keeps its credit. A context that holds a shared page sends
+// 63 vectors and the first beat of a 64th while nothing is read out, which
+// leaves 16 credits unspent and one held by the partial vector. Read-out then
+// frees three pages: the first two refill the reserve to 48 and the third,
+// with 48 unspent and the held credit, must go back to the shared pool. The
+// partial vector is broken by a first beat of another context, or of its own,
+// after a random wait, and its credit comes back as 49 in all.
+
+// Sample credit balance of every context at the ports: credits granted on the
+// sideband less first beats sent with credit. A refund arrives as a grant.
+// The credit of a partial vector counts as well, because a protocol error
+// gives it back. The channelizer of this test sends first beats only with
+// credit, so each of them spends one.
+struct CreditWatch {
+  std::vector<int> balance;
+  std::vector<int> peak_partial;  // highest balance with the credit of a partial vector
+  int partial = -1;               // context of a first beat that took a credit and waits for its second beat
+};
+
+std::shared_ptr<CreditWatch> watch_smp_credit(Harness &h) {
+  auto w = std::make_shared<CreditWatch>();
+  w->balance.assign(h.num_ctx, 0);
+  w->peak_partial.assign(h.num_ctx, 0);
+  Harness *hp = &h;
+  h.env.every_cycle([w, hp] {
+    const Ports &p = hp->env.ports();
+    if (!p.rst_n) {
+      std::fill(w->balance.begin(), w->balance.end(), 0);
+      w->partial = -1;
+      return;
+    }
+    if (p.smp_tvalid && p.smp_tready) {
+      const int x = int(p.smp_tdest);
+      w->partial = -1;
+      if ((p.smp_tuser & 2) && x < hp->num_ctx && w->balance[x] > 0) {
+        w->balance[x]--;
+        w->partial = x;
+      }
+    }
+    if (p.scr_valid && int(p.scr_ctx) < hp->num_ctx) {
+      const int x = int(p.scr_ctx);
+      w->balance[x] = p.scr_clear ? 0 : w->balance[x] + int(p.scr_count);
+    }
+    for (int x = 0; x < hp->num_ctx; x++) {
+      const int held = w->partial == x ? 1 : 0;
+      if (held) w->peak_partial[x] = std::max(w->peak_partial[x], w->balance[x] + held);
+      if (w->balance[x] + held > 64)
+        hp->env.fail(ctx_name(x) + ": sample credit balance " + std::to_string(w->balance[x]) +
+                     (held ? " with the credit of a partial vector" : "") + " exceeds the reserve of 64");
+    }
+  });
+  return w;
+}
+
+void test_ports_smp_partial(Harness &h) {
+  h.start();
+  auto credit = watch_smp_credit(h);
+  const int c = 0, d = 1;
+  long granted = h.chan.credit_total[c];
+  for (int x : {c, d}) h.setup(x, setup_of(make_mode(4, 2, 0, 4)));
+
+  for (int trial = 0; trial < 2; trial++) {
+    const bool own = trial == 1;
+    const long sent = h.chan.sent[c];
+    const std::string who = ctx_name(c) + ", trial " + std::to_string(trial);
+
+    // 63 vectors stay in the sample buffer, so the reserve runs low and a shared page is granted
+    h.est.hold[c] = true;
+    for (int len : split_blocks(h, 63)) h.send(c, len, random_channel(h));
+    h.env.wait_until([&] { return h.chan.sent[c] - sent == 63 && h.chan.credits(c) == 17; }, 50000,
+                     who + " to send 63 vectors and hold 17 credits with one shared page");
+    // Grants since ENABLE
+    if (h.chan.credit_total[c] - granted != 80)
+      h.env.fail(who + ": " + std::to_string(h.chan.credit_total[c] - granted) +
+                 " credits granted for 63 vectors, expected the reserve and one shared page (80)");
+
+    h.chan.partial(c);
+    h.env.wait_until([&] { return credit->partial == c; }, 1000, who + " to send the first beat of a partial vector");
+    if (h.chan.credits(c) != 16)
+      h.env.fail(who + ": " + std::to_string(h.chan.credits(c)) +
+                 " credits unspent after the partial vector, expected 16");
+    credit->peak_partial[c] = 0;
+
+    // Read-out frees the three full pages
+    h.est.hold[c] = false;
+    h.env.wait_until([&] { return h.sb.pending(c) == 0; }, 200000, who + " blocks to leave");
+    h.env.run(500);
+    h.info("smp_partial: trial " + std::to_string(trial) + ", " + std::to_string(h.chan.credits(c)) +
+           " credits unspent after read-out with a partial vector held, highest balance with it " +
+           std::to_string(credit->peak_partial[c]));
+    if (h.chan.credits(c) != 48)
+      h.env.fail(who + ": " + std::to_string(h.chan.credits(c)) +
+                 " credits unspent once three pages were read out with a partial vector held, expected 48 " +
+                 "(two pages credited back and the third returned to the shared pool)");
+
+    // The partial vector is broken and its credit comes back
+    h.env.run(h.env.uniform(0, 300));
+    const long stream = h.chan.beats_sent;
+    h.send(own ? c : d, h.env.uniform(10, 40), random_channel(h));
+    h.env.wait_until([&] { return h.chan.beats_sent > stream; }, 1000,
+                     who + " to see the beat that breaks the partial vector");
+    if (!own)
+      h.env.wait_until([&] { return h.chan.credits(c) == 49; }, 1000,
+                       who + " to get back the credit of its broken vector (49 unspent)");
+    h.wait_done(200000);
+    h.env.run(200);
+    h.info("smp_partial: trial " + std::to_string(trial) + ", " + std::to_string(h.chan.credits(c)) +
+           " credits unspent at the end");
+    const uint32_t proto = read_ctx(h, c, reg::kStatProto);
+    if (proto != 1)
+      h.env.fail(who + ": STAT_PROTO " + std::to_string(proto) + " after one broken vector, expected 1");
+    h.expect_reg(reg::ctx(c, reg::kStatDrop), 0, who + " STAT_DROP");
+    clear_stats(h, c);
+
+    h.reset_ctx(c, false);
+    clear_stats(h, c);
+    granted = h.chan.credit_total[c];
+    h.enable(c);
+  }
+  h.send(c, 40, random_channel(h));
+  h.finish_clean({c, d});
+}
+
 const TestRegistration r_smp_markers("ports_smp_markers", test_ports_smp_markers);
 const TestRegistration r_smp_ceiling("ports_smp_ceiling", test_ports_smp_ceiling);
 const TestRegistration r_axi_resp("ports_axi_resp", test_ports_axi_resp);
 const TestRegistration r_egr_ceiling("ports_egr_ceiling", test_ports_egr_ceiling);
 const TestRegistration r_llr_reset("ports_llr_reset", test_ports_llr_reset);
+const TestRegistration r_smp_partial("ports_smp_partial", test_ports_smp_partial);
 
 }  // namespace
 }  // namespace tb
