@@ -376,6 +376,9 @@ sample credits, reserve, clear                  ``burst``, ``rel_smp_space``,   
 shared ceiling ``SMP_CEIL``, pool exhausted     ``rel_smp_space``, ``ports_smp_ceiling``     yes
 shared pages of 16 only below 16 unspent,       ``ports_smp_ceiling``                        yes
 freed pages refill the reserve first
+a freed page is credited back only while the     ``ports_smp_partial``                        yes
+unspent credit and that of a partial vector
+stay within the reserve of 64
 drops without credit (``STAT_DROP``)            ``rel_smp_space``, ``global_reset``          yes
 drops of a FAULTED context                      ``ports_axi_resp``                           yes
 AXI reads, IDs, order, interleave, 4 KB split   every test (memory model)                    yes

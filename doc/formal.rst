@@ -173,6 +173,10 @@ p_page_reachable     jmd_ingress,      every held page lies in its context's cha
                                        context waits for its pool flush (chain tasks)
 p_drained            jmd_ingress       a context whose stored vectors were all read holds at most one page,
                                        unless a free is on its way or its pool flush waits (chain task)
+p_unspent_reserve    jmd_ingress       a context's unspent sample credit never exceeds the reserve of 64
+                                       (rules task)
+p_credit_reserve     jmd_ingress       nor does it with the credit of the context's partial vector added,
+                                       which a protocol error could still give back (rules task)
 ==================== ================= ==================================================================
 
 In the FIFO harness any push can be marked, and a later one too while the
@@ -230,6 +234,14 @@ Each unit has two tasks. The rules task proves ``p_free_not_flushed`` and
 ``p_flush_no_alloc`` with the few invariants they need (no store, read or free
 of an ingress context that waits for its pool flush, and the egress beats in
 flight per context), at the reduced build's sizes, and finishes in seconds.
+The ingress rules task also proves the credit bound of the sample credit
+unit. A freed page is credited back only while the unspent credit stays within
+the reserve, and a first beat that took a credit can still have it refunded,
+so ``p_credit_reserve`` counts that credit with the unspent one. Two more
+invariants close its induction: ``h_held_partial`` (only a partial vector
+holds a credit) and ``h_idle_credit`` (between its flush and its next enable a
+context has no credit, no shared page and no stored vector, on its way or
+being freed).
 The chain task proves every property of the table. In the ingress chain task
 the receiver and the credit unit are cut, and the fact that the rules task
 proves about them (no stored vector of a context that waits for its pool
@@ -288,6 +300,8 @@ jmd_ingress       reads come at most every four cycles, each of a vector stored 
                   the context's last flush (``jmd_sched`` reads only vectors of groups it has taken)
 jmd_ingress       a context is enabled only while its ``o_ctx_busy`` is low and not in the cycle of its
                   flush (``jmd_ctx`` enables only from DISABLED, entered once the busy flags fell)
+jmd_ingress       a context is enabled again only after its flush (``jmd_ctx`` leaves DISABLED only by
+                  ENABLE and comes back to it only through a flush)
 jmd_egress        reservations come at most every four cycles, for at least one word and at most
                   ``o_words_avail``
 jmd_egress        the packer writes a word only where the writer of its context has an allocated slot
@@ -412,6 +426,8 @@ tag of the wrong tracker    ``trk_tag_r[trk_free_idx]`` on a beat       axi-ctx4
 completion to wrong context ``arb_grant_idx`` in place of ``r_ctx``     axi-ctx4 bounded FAIL p_reads_busy, step 6                             a_reads_busy               a_reads_busy
 ingress free on a flush     last stage without ``!i_ctx_flush``         ingress-rules UNKNOWN, induction fails p_free_not_flushed              not run                    not run
 egress flush too early      ``out_idle`` left out of ``finish_ready``   egress-rules UNKNOWN, induction fails p_free_not_flushed               not run                    not run
+partial credit ignored      free check of the RTL before the fix        ingress-rules UNKNOWN, induction fails p_credit_reserve, bounded FAIL  not run                    not run
+                                                                        at chain sizes p_credit_reserve step 69, p_unspent_reserve step 70
 =========================== =========================================== ====================================================================== ========================== =======================
 
 Apart from the two page-user rows, every proof that stopped at UNKNOWN is
@@ -430,6 +446,23 @@ its sixteen words were written and read, far deeper than the ten steps that a
 bounded run of the ingress reached in a minute. The SVA benches were not run
 on them.
 
+The partial credit row is the ingress RTL as it was before the freed-page
+check counted the credit of a partial vector. It subtracted the credit taken
+in the cycle instead, so a page freed while a partial vector held a credit
+could bring the unspent credit to the full reserve, and the refund of the
+broken vector then took it one past. The induction of ``ingress-rules`` fails
+``p_credit_reserve`` from a state that cannot be reached (49 unspent and no
+shared page). For a trace from reset we ran ``abc bmc3`` with the memories
+mapped to flops. At the chain sizes (reserve of 32) it fails
+``p_credit_reserve`` at step 69 in 24 s: a context holding a shared page and
+17 credits takes a credit in the cycle its page is freed, and is credited back
+to 32 with the partial vector still open. With ``p_credit_reserve`` left out
+it fails ``p_unspent_reserve`` at step 70 in 25 s, when a second beat of
+another context breaks the vector and its credit is refunded (33). At the
+reduced build's sizes the same trace needs three page frees, about 230 steps,
+and the bounded runs we tried did not get there (see Known limits). The
+top-level test ``ports_smp_partial`` drives that trace at both builds' sizes.
+
 Known limits
 ------------
 
@@ -443,6 +476,17 @@ Known limits
   it is checked in simulation only. The chain tasks also assume that the pool
   has a page whenever one is taken, which is not proved. The pool proof shows
   what a stray free would do (see Assumptions).
+* The sample credit bound of ``jmd_ingress`` is proved at the reduced build's
+  sizes only (4 contexts), not at the full build's 16. It rests on the
+  assumption that a context is enabled again only after its flush, which
+  follows from the state machine of ``jmd_ctx`` but is not proved here. The
+  bounded runs on the RTL before the fix reached the 33-credit trace at the
+  chain sizes, but not the 65-credit trace at the reduced build's sizes,
+  which needs about 230 steps. There ``abc bmc3`` finished steps 0 to 68 in
+  13 s and was still on step 69 after 4 minutes. Runs that started at step
+  200, with the harness as it is or limited to context 0, had not finished
+  that step after 10 and 37 minutes. That trace is therefore shown by
+  ``ports_smp_partial`` only.
 * The drop and error marking of the AXI master (``o_beat_drop``,
   ``o_beat_error``) and its 4 KB rule are not among the properties.
 * ``jmd_bmrg`` is covered through its merge network only. Its tree, frame
