@@ -485,7 +485,8 @@ Known limits
   which needs about 230 steps. There ``abc bmc3`` finished steps 0 to 68 in
   13 s and was still on step 69 after 4 minutes. Runs that started at step
   200, with the harness as it is or limited to context 0, had not finished
-  that step after 10 and 37 minutes. That trace is therefore shown by
+  that step after 10 and 37 minutes, nor had one limited to context 0 that
+  started at step 236 after 35 minutes. That trace is therefore shown by
   ``ports_smp_partial`` only.
 * The drop and error marking of the AXI master (``o_beat_drop``,
   ``o_beat_error``) and its 4 KB rule are not among the properties.
