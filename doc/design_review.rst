@@ -271,3 +271,28 @@ Findings
        ``make synth-jmd_csr`` ran with the new budget, all with positive
        slack. The other units are timed with it in the next ``make synth``
        and ``make pnr``.
+   * - 31
+     - A sample page freed while a partial vector of its context held a
+       credit could be credited back up to 64 unspent credits, because the
+       check took the credit off and did not count it as still held. A
+       protocol error that broke the vector then refunded it, and the
+       context held 65.
+     - minor
+     - ``jmd_ingress_rx`` tells the credit unit when a partial vector keeps
+       its credit, and the freed-page check counts it. A credit taken in the
+       cycle of the free is no longer taken off, because it moves to the
+       partial vector.
+     - ``test-top-ports_smp_partial`` (both builds) brings a context to 48
+       credits with a partial vector open and a page freed, checks at the
+       ports that the balance with the partial vector never passes 64, and
+       passes. On the RTL before the fix it fails at seeds 1 to 3.
+       ``make formal-ingress-rules`` proves the same bound by induction.
+   * - 32
+     - Unit-to-unit paths through a feedthrough were failed outright, and
+       the paths between parts of one unit were checked by no run.
+     - minor
+     - ``syn/ports.py`` chains a connection through each feedthrough and
+       checks the sum against the period. ``make sta-reduced`` times the
+       stitched reduced netlist whole, with one wire margin.
+     - ``make test-ports`` checks the chaining on hand-written logs and
+       passes. The results of both on this tree are in the README.
