@@ -63,7 +63,9 @@ SYN_PNR_UNITS ?= jmd_ctx jmd_csr jmd_sched jmd_soft jmd_jobq jmd_ingress \
 	gate-reset gate-reset-top gate-smoke
 
 # Full build: every unit, the level stage and the glue, then the table
-synth: $(SYN_UNITS:%=synth-%) synth-glue synth-report
+# The report waits for every unit, so it runs after them rather than beside them
+synth: $(SYN_UNITS:%=synth-%) synth-glue
+	$(MAKE) --no-print-directory synth-report
 
 synth-report: FORCE
 	status=0; \
