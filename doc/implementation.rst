@@ -51,51 +51,44 @@ Unit synthesis
 --------------
 
 Every unit of the full build is synthesized alone and timed at the slow
-corner at 400 MHz.
+corner at 400 MHz. All rows come from one ``make synth`` on this tree's RTL.
+Its report step started beside the last unit because the target lacked a
+dependency, so after the fix the glue and the report were run again as
+``make synth-glue`` and ``make synth-report`` on the same netlists.
 
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
 | unit                                | cells               | area (um^2, macros included) | worst setup slack | feedthroughs | make target           |
 +=====================================+=====================+==============================+===================+==============+=======================+
 | ``jmd_csr``                         | 30,924              | 3,796.4                      | +1309.2 ps        | 4            | ``synth-jmd_csr``     |
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
+| ``jmd_ctx``                         | 18,307              | 2,520.1                      | +1739.4 ps        | 0            | ``synth-jmd_ctx``     |
++-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
+| ``jmd_jobq``                        | 48,697 (10 macros)  | 9,427.8                      | +1249.9 ps        | 1            | ``synth-jmd_jobq``    |
++-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
+| ``jmd_sqrd``                        | 337,489             | 43,825.2                     | +467.2 ps         | 2            | ``synth-jmd_sqrd``    |
++-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
+| ``jmd_chst``                        | 117,020 (23 macros) | 51,987.3                     | +1221.1 ps        | 6            | ``synth-jmd_chst``    |
++-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
 | ``jmd_sched``                       | 45,469              | 5,348.8                      | +944.8 ps         | 1            | ``synth-jmd_sched``   |
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
-| ``jmd_egress``                      | 84,359 (4 macros)   | 21,133.7                     | +1323.5 ps        | not listed   | ``synth-jmd_egress``  |
+| ``jmd_ingress``                     | 37,688 (17 macros)  | 52,063.6                     | +900.6 ps         | 0            | ``synth-jmd_ingress`` |
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
-| ``jmd_ctx``                         | 18,307              | 2,520.1                      | +1739.4 ps        | not listed   | ``synth-jmd_ctx``     |
+| ``jmd_rot``                         | 265,210             | 33,935.1                     | +743.2 ps         | 3            | ``synth-jmd_rot``     |
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
-| ``jmd_jobq``                        | 48,246 (10 macros)  | 9,372.7                      | +1296.7 ps        | not listed   | ``synth-jmd_jobq``    |
+| ``jmd_level``, stage 15 (one of 16) | 180,726             | 22,131.2                     | +747.8 ps         | 4            | ``synth-jmd_level``   |
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
-| ``jmd_sqrd``                        | 336,930             | 43,847.8                     | +493.4 ps         | not listed   | ``synth-jmd_sqrd``    |
+| ``jmd_soft``                        | 37,500              | 4,362.4                      | +777.5 ps         | 0            | ``synth-jmd_soft``    |
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
-| ``jmd_chst``                        | 117,890 (23 macros) | 52,035.2                     | +1361.4 ps        | not listed   | ``synth-jmd_chst``    |
+| ``jmd_egress``                      | 84,359 (4 macros)   | 21,133.7                     | +1323.5 ps        | 0            | ``synth-jmd_egress``  |
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
-| ``jmd_ingress``                     | 37,812 (17 macros)  | 52,097.0                     | +910.6 ps         | not listed   | ``synth-jmd_ingress`` |
-+-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
-| ``jmd_rot``                         | 266,309             | 34,038.2                     | +717.6 ps         | not listed   | ``synth-jmd_rot``     |
-+-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
-| ``jmd_level``, stage 15 (one of 16) | 175,797             | 21,553.8                     | +655.0 ps         | not listed   | ``syn-stage``         |
-+-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
-| ``jmd_soft``                        | 36,985              | 4,283.5                      | +748.6 ps         | not listed   | ``synth-jmd_soft``    |
-+-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
-| ``jmd_top`` glue                    | 2                   | 0.5                          | +2246.8 ps        | not listed   | ``synth-glue``        |
+| ``jmd_top`` glue                    | 2                   | 0.5                          | +2246.8 ps        | 0            | ``synth-glue``        |
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
 
-Only the first three rows were synthesized and timed on this tree, with the
-101 ps budget. The ``jmd_egress`` run is from the tree that split it into
-parts, whose ``jmd_egress`` RTL is this tree's, and came before the
-feedthrough listing. The other rows are from earlier trees, timed with the
-65 ps budget, so their input-path slack is up to 36 ps lower now. Every one
-of them had more than +490 ps, so none can turn negative from the budget
-alone. Since those runs, ``jmd_chst``, ``jmd_rot``, ``jmd_level`` and
-``jmd_sqrd`` were split into parts that hold the same logic (the
-reduced-build counts below moved by under 10%), ``jmd_jobq_ctx`` took named
-widths in place of literals, and ``jmd_jobq`` and ``jmd_soft`` moved a
-register to their outputs to the scheduler and the channel-state store, so
-those two rows describe slightly different logic. ``make synth`` has not been
-run to its end on this tree, and ``syn/ports.py`` has not been run over all
-units with the feedthrough listing, so no figure for the connections between
-units is given.
+No unit has negative setup slack. Counting stage 15 sixteen times, the full
+build is at most 3,914,281 cells. ``syn/ports.py`` over the eleven timing logs
+pairs 147 connections between units, 31 of them chained through a
+feedthrough, and none fails. The worst is a chain from ``jmd_rot`` through
+the ``jmd_chst`` write-ready feedthrough into ``jmd_sqrd`` at +810.6 ps.
 
 Parts
 -----
@@ -195,19 +188,21 @@ remove across its ports, so the parts add up to slightly more than their
 unit. The parts of ``jmd_chst`` come to 46,748 cells against 45,015 for
 ``synth-reduced-jmd_chst``, those of ``jmd_egress`` to 47,515 against
 46,034, those of ``jmd_rot`` to 75,416 against 72,469, those of stage 7 of
-``jmd_level`` to 76,059 against 67,304 (``jmd_lvl`` and ``jmd_bmrg`` alone),
-and those of ``jmd_sqrd`` to 97,406 against 90,158. All parts together, with
-the level stage counted once, come to 422,689 cells, and the units they make
-up to 400,525. Level stages 0 to 6 add to that, and ``make synth-reduced``,
-which gives the whole reduced build, has not been run on this tree. The glue
-of ``jmd_top`` is one flip-flop and one gate.
+``jmd_level`` to 76,059 against 67,446 for the stage, and those of
+``jmd_sqrd`` to 97,406 against 90,158. All parts together, with the level
+stage counted once, come to 422,626 cells. Level stages 0 to 6 add 411,193
+(42,560, 56,220, 59,053, 59,592, 63,002, 64,904 and 65,862 cells), which
+gives 833,819 cells against the 811,799 of the whole reduced build in
+``make synth-reduced``. Nothing of the reduced build is outside a part. The
+glue of ``jmd_top`` is one flip-flop and one gate.
 
-The reduced-build runs of the units list their feedthroughs too. Those of
-``jmd_ctx``, ``jmd_ingress``, ``jmd_soft`` and the level stage's ``jmd_bmrg``
-have none. ``jmd_csr`` has four (``i_evt_drain_done`` and
-``i_evt_reset_done`` to ``o_cfg_pending_valid`` and ``o_ring_prod``),
+The reduced-build runs of the units list their feedthroughs too. ``jmd_csr``
+has four (``i_evt_drain_done`` and ``i_evt_reset_done`` to
+``o_cfg_pending_valid`` and ``o_ring_prod``), ``jmd_chst`` six (the reads
+and the write port to ``o_wr_ready``), each level stage four, ``jmd_rot``
+three, ``jmd_sqrd`` two (``i_ctx_epoch`` to ``o_done`` and ``o_wr_valid``),
 ``jmd_jobq`` one (``i_quiesce`` to ``o_quiesced``) and ``jmd_sched`` one
-(``i_ctx_state`` to ``o_rd_valid``), all listed in the README's known issues.
+(``i_ctx_state`` to ``o_rd_valid``). The other units and the glue have none.
 Inside the units that only connect parts, feedthroughs of parts join their
 neighbours within the unit. ``synth-reduced-<part>`` lists them as follows.
 
@@ -218,10 +213,9 @@ neighbours within the unit. ``synth-reduced-<part>`` lists them as follows.
 * 3 in ``jmd_rot_operand``
 * 3 in ``jmd_sqrd_ctrl`` and 15 in ``jmd_sqrd_wb``, which has no clock
 
-There are none in the other parts synthesized since the listing was added.
-``syn/ports.py`` reads only the connections of ``jmd_top``, so these paths
-between parts are not yet checked as a whole. The remaining ``jmd_sqrd``
-parts were synthesized before the listing.
+The remaining ``jmd_sqrd`` parts were synthesized before the listing. Paths
+that cross from part to part are timed as a whole by ``make sta-reduced``
+(see Timing between parts).
 
 Stitched netlist and gate-level checks
 --------------------------------------
@@ -233,7 +227,8 @@ units as black boxes. ``syn/gate/stitch.py`` renames the stages (for example
 ``jmd_level_stage3``) and checks that every black box gets exactly one
 netlist whose ports match the glue bit for bit, that no module is defined
 twice and that every cell and macro has a model. It writes one netlist of
-about 796,000 instances whose top has the RTL's ports. Two checks run on it.
+811,817 instances (811,799 cells and macros in 18 unit
+instances) whose top has the RTL's ports. Two checks run on it.
 
 * ``make gate-reset-top`` starts it from X in Icarus with the platform's cell
   models. The thirteen outputs that the interface holds low in reset must be
@@ -248,12 +243,14 @@ about 796,000 instances whose top has the RTL's ports. Two checks run on it.
 
 Both passed on the netlist of the tree before the scheduler changes and the
 splits into parts (``make gate-smoke`` in 696 cycles, the same count as the
-RTL run, and ``make gate-reset-top`` over 2,219 cycles from X). They have
-not been run on this tree. ``make gate-reset`` checks the reduced netlists of
-the four units that drive the top's control outputs (``jmd_csr``,
-``jmd_jobq``, ``jmd_ingress``, ``jmd_egress``) alone in the same way, in
-seconds. It passed for ``jmd_egress`` on this tree's RTL of that unit, and
-for the other three on the earlier tree.
+RTL run, and ``make gate-reset-top`` over 2,219 cycles from X). Neither has
+been run on this tree's netlist: the layouts held most of the machine's
+memory, and ``make gate-reset-top`` needs about 8 GB to compile in Icarus.
+``make gate-reset`` checks the reduced netlists of the four units that drive
+the top's control outputs (``jmd_csr``, ``jmd_jobq``, ``jmd_ingress``,
+``jmd_egress``) alone in the same way, in seconds. It passed for
+``jmd_egress`` on this tree's RTL of that unit, and for the other three on
+an earlier tree.
 
 Layout
 ------
@@ -304,12 +301,35 @@ cell counts here are those of the placed design.
 +--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
 | ``jmd_sqrd_tree``              | 1,272  | 46.5%       | +1681.5 / +54.5 ps | +2007.9 / +42.2 ps | 0   | 0        | 8a006a9 | ``pnr-jmd_sqrd_tree``       |
 +--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
+| ``jmd_jobq``                   | 14,812 | 42.6%       | +1272.2 / +36.3 ps | +1821.7 / +0.7 ps  | 0   | 0        | f5f3bd7 | ``pnr-jmd_jobq``            |
++--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
+| ``jmd_egress_chain``           | 7,202  | 39.0%       | +1558.2 / +65.1 ps | +1977.9 / +44.3 ps | 0   | 0        | f5f3bd7 | ``pnr-jmd_egress_chain``    |
++--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
+| ``jmd_cmul``                   | 7,870  | 40.1%       | +726.2 / +38.4 ps  | +1549.2 / +29.1 ps | 0   | 0        | f5f3bd7 | ``pnr-jmd_cmul``            |
++--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
+| ``jmd_sqrd_lane``              | 11,499 | 40.6%       | +935.1 / +19.3 ps  | +1707.2 / +23.8 ps | 0   | 0        | f5f3bd7 | ``pnr-jmd_sqrd_lane``       |
++--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
 
-Every run passes. The RTL of every part laid out is the same at the commit
-named as on this tree, and for ``jmd_ctx``, ``jmd_csr``, ``jmd_sched``,
-``jmd_bmrg`` and ``jmd_lvl_metric`` the netlist that
-``synth-reduced-<part>`` gives on this tree was compared and is the same file
-as the run's own. The other 22 parts have no layout with the 101 ps budget.
+Every run passes. The parts laid out from f5f3bd7 were run on a tree whose
+``rtl/`` and flow files (``syn/config.mk``, ``syn/constraint.sdc``,
+``syn/flow.sh`` in its layout mode and ``syn/layout_check.tcl``) are those of
+this tree. For the parts from earlier commits, ``git diff`` from their commit
+to this tree touches no file the part reads, apart from ``jmd_pkg.sv`` for
+``jmd_ctx``, ``jmd_bmrg`` and ``jmd_lvl_metric``, whose netlists from
+``synth-reduced-<part>`` were compared with the runs' own and are the same
+file. The level stage parts are laid out at stage 7. Of them only
+``jmd_lvl_cancel`` and ``jmd_bmrg`` take the stage as a parameter, and stage
+7 is their widest instance, so stages 0 to 6 stand on these layouts and are
+not laid out. The other 19 parts have no layout on this tree:
+``jmd_ingress`` (its first run of this tree was stopped by the memory limit
+in detailed routing, and a second, resumed from the same run's global route,
+did not finish in time), ``jmd_chst_row_upper`` and ``jmd_sqrd_matrix``
+(still routing), and ``jmd_egress_out``, ``jmd_egress_store``,
+``jmd_egress_rsv``, ``jmd_egress_pack``, ``jmd_chst_control``,
+``jmd_chst_qh_store``, ``jmd_chst_soft_store``, ``jmd_rot_operand``,
+``jmd_lvl_cancel``, ``jmd_sqrd_load``, ``jmd_sqrd_job``, ``jmd_sqrd_tag``,
+``jmd_sqrd_operand``, ``jmd_sqrd_result``, ``jmd_sqrd_scalar`` and
+``jmd_sqrd_wb``. The sum of the parts' cells is therefore not given.
 
 Earlier layouts (14 parts, all passing, worst WC setup +386.6 ps) used the
 65 ps budget and the units before their split, so they are not counted here.
@@ -321,11 +341,48 @@ Timing between parts
 whole with OpenSTA and the one SDC, setup at the WC corner and hold at the BC
 corner, with an ideal clock. Every path is timed end to end whatever part or
 unit boundaries it crosses, so a feedthrough is an ordinary path in this run
-and needs no rule of its own. The netlist has no wires, so every path is
-charged one margin, which is taken from the part layouts. Paths between
-parts are thus timed on the synthesized netlist with that margin, not on a
-placed and routed top. Paths inside one part are already closed by its
-layout with real wires. The run reports the worst setup and hold slack of
-the paths that cross a part or unit boundary and the worst over all, with
-their start and end points. Its figures and the margin it used are in the
-results table of the README.
+and needs no rule of its own. Paths between parts are thus timed on the
+synthesized netlist with a wire margin, not on a placed and routed top.
+Paths inside one part are already closed by its layout with real wires.
+
+The netlist has no wires, so every setup check carries a clock uncertainty
+of 668.6 ps (``wire_margin`` in ``syn/top_sta.tcl``). It is the largest drop
+from a part's synthesized to its routed WC setup slack among the parts laid
+out (``jmd_chst_row_lower``, +1958.2 ps to +1289.6 ps). That drop also holds
+the clock tree and the resizing of the layout, so the margin is pessimistic.
+Hold is checked before any hold buffer is inserted. Inside a unit only
+registers and macros keep their part's name, so a path counts as crossing
+when its pins lie in more than one unit, when it leaves a unit and comes
+back, or when it starts and ends in different parts. A path that leaves a
+part through another part's gates and returns to the same part is timed but
+not counted as crossing.
+
+=================== ========== ===================================================================
+check               slack      path
+=================== ========== ===================================================================
+setup, all, WC      -77.1 ps   level stage 3, ``u_lvl.u_enumerate.o_rd2`` to
+                               ``u_lvl.u_metric.rd2_mult_c_r`` (``jmd_lvl_enumerate`` to
+                               ``jmd_lvl_metric``)
+setup, crossing, WC -77.1 ps   the same path
+hold, all, BC       -2.0 ps    ``u_sqrd/u_job.o_wr_data`` to the write data of a
+                               ``jmd_chst_qh_store`` macro
+hold, crossing, BC  -2.0 ps    the same path
+=================== ========== ===================================================================
+
+The run covers the 811,799 cells of the release netlist in about ten
+minutes and 3.8 GB. Both figures fail, and the target fails with them.
+
+* Setup fails on 58 endpoints, all in level stage 3, by at most 77.1 ps.
+  Without the margin the same path has +591.5 ps. 47 of them run from the
+  registered outputs of ``jmd_lvl_enumerate`` into the child-metric
+  multiply of ``jmd_lvl_metric``, 10 start and end in ``jmd_lvl_cancel`` and
+  1 in ``jmd_bmrg``. The parts of stage 3 are the same modules as those of
+  stage 7 (only ``jmd_lvl_cancel`` and ``jmd_bmrg`` take the stage), but the
+  unit synthesis of stage 3 maps that logic into a slower netlist (worst
+  +591.5 ps against +842.5 ps for stage 7).
+* Hold fails on 640 endpoints where a flip-flop drives a macro input with no
+  gate between. The flip-flop's fastest clock to output, 48.0 ps, is under
+  the macro's 50 ps hold. 512 of them cross from ``jmd_sqrd_job`` into
+  ``jmd_chst_qh_store`` and 128 lie inside ``jmd_jobq``. A layout inserts
+  hold buffers on such paths (``jmd_jobq`` routes with +0.7 ps of BC hold
+  slack), but the stitched netlist has none.

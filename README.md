@@ -79,8 +79,8 @@ jobs at a time as `nproc` gives, unless `JOBS` is set, and prints the output of
 each job in one piece. The full-build harness library carries the coverage
 points, so `make coverage` reads the runs of `make test` instead of building
 and running the design again. On a clean clone with an empty HOME, `.ci/run`
-took 1,197 s on the eight-core machine it was measured on, while three
-layout runs shared the machine. A machine with fewer cores runs fewer jobs at a time
+took 2,176 s with `JOBS=4` on the eight-core machine it was measured on,
+while four layout runs and a full synthesis shared the machine. A machine with fewer cores runs fewer jobs at a time
 and takes longer (not measured). Other targets:
 
 | target | what it does |
@@ -92,7 +92,9 @@ and takes longer (not measured). Other targets:
 | `make syn-stage` | synthesis and slow-corner timing of one level stage |
 | `make pnr` | layout of the reduced build, part by part, at both corners |
 | `make gate-reset` | reduced netlists of four units started from X in Icarus, control outputs known in reset |
-| `make synth-reduced` | reduced build synthesized by parts and stitched into one netlist |
+| `make synth-reduced` | reduced build synthesized by units and stitched into one netlist |
+| `make sta-reduced` | the stitched reduced netlist timed whole, setup at WC and hold at BC |
+| `make test-ports` | `syn/ports.py` on hand-written timing logs (part of `make test`) |
 | `make gate-reset-top`, `make gate-smoke` | the stitched netlist from X in Icarus, and the smoke test of the C++ harness on it |
 | `make measure-soak`, `make measure-release` | long soak runs over several seeds, and the ring index wrap test |
 | `make coverage` | line, branch and cover-point coverage of the top-level tests |
@@ -137,14 +139,14 @@ vector completions), the test says so in its output.
 | RTL line and branch coverage, top-level tests, and the test plan's cover points | 90%, every point | 98.85% lines, 99.01% branches, 9 of 9 points and 63 of 63 mode bins | `coverage` |
 | proofs at small sizes | every proof decided | 18 proofs, all unbounded (PDR or k-induction), see `doc/formal.rst` | `formal` |
 | deliberate one-line RTL faults of `dv/mutants/mutants.tsv` | 30 rows, each killed or shown equivalent, at most two waived | 30 rows: 26 killed (9 by an RTL assertion, 17 by a testbench check), M24 and M28 equivalent, M18 and M30 waived | `mutants` |
-| synthesis of the full build, every unit alone, slow corner, 400 MHz (see Implementation) | no negative setup slack, and unit-to-unit paths start and end at a register or macro | not run to its end on this tree. `jmd_csr`, `jmd_sched` and `jmd_egress` were run on this tree with the 101 ps budget, worst +944.8 ps (`jmd_sched`), and 6 feedthroughs are left in `jmd_sched`, `jmd_jobq` and `jmd_csr` (see known issues) | `synth`, `synth-<unit>` |
-| layout of the reduced build part by part, 400 MHz, WC and BC (see Implementation) | every net routed, no DRC, no negative setup or hold slack | met by the 14 parts laid out with the 101 ps budget, worst WC setup +339.5 ps (`jmd_bmrg`). The other parts are not laid out (see known issues) | `pnr` |
-| whole-netlist timing of the stitched reduced netlist, setup at WC and hold at BC, ideal clock, one wire margin from the part layouts (see Implementation) | no negative setup or hold slack | not run yet | `sta-reduced` |
-| gate level, reduced netlist synthesized by units and stitched (see Implementation) | one top-level test passes, control outputs known from X | both passed on the tree before the splits, not run on this tree | `gate-smoke`, `gate-reset-top` |
+| synthesis of the full build, every unit alone, slow corner, 400 MHz (see Implementation) | no negative setup slack, and every connection between units, chained through any feedthrough, fits the period | worst unit +467.2 ps (`jmd_sqrd`), 147 connections of which 31 chained through a feedthrough, none failing, worst +810.6 ps | `synth` |
+| layout of the reduced build part by part, 400 MHz, WC and BC (see Implementation) | every part: every net routed, no DRC, no negative setup or hold slack | 18 of 37 parts laid out, every one passing, worst WC setup +339.5 ps (`jmd_bmrg`) and BC hold +0.7 ps (`jmd_jobq`). 19 parts not laid out on this tree (see known issues) | `pnr` |
+| whole-netlist timing of the stitched reduced netlist, setup at WC and hold at BC, ideal clock, a wire margin of 668.6 ps from the part layouts (see Implementation) | no negative setup or hold slack | setup -77.1 ps (level stage 3, `jmd_lvl_enumerate` to `jmd_lvl_metric`, +591.5 ps without the margin), hold -2.0 ps (`jmd_sqrd_job` into a `jmd_chst_qh_store` macro, before hold buffers) | `sta-reduced` |
+| gate level, reduced netlist synthesized by units and stitched (see Implementation) | one top-level test passes, control outputs known from X | the four units that drive control outputs pass from X alone (`gate-reset`). The whole netlist was not run on this tree | `gate-reset`, `gate-smoke`, `gate-reset-top` |
 
 The scheduler's own testbench gives the same targets with behavioural
 neighbours (`test-sched`): 25.22% worst window for one committed context,
-0.00 and 0.81 points for 8:4:2:2.
+0.00 and 0.93 points for 8:4:2:2.
 
 The synthesis, layout, whole-netlist timing and gate-level runs are
 described in Implementation (`doc/implementation.rst`), with their tables by
@@ -187,40 +189,26 @@ feature, with its reason.
   and the next eligibility sample counts a reservation in flight for another
   context as 16 words a page, more than it may take. When egress space is
   short this can delay an issue by a frame. That cost was not measured.
-- Paths from an input to an output of a unit (feedthroughs) remain in three
-  units, so `syn/ports.py` fails the connections they cross once the
-  neighbours' timing logs are given, and `make synth` fails with it.
-  * `jmd_sched`: `i_ctx_state` to `o_rd_valid`. Reads leave from a register
-    a cycle after they are decided, and a reset command or a fault can stop
-    the context in that cycle. `jmd_ctx` takes no issue from a stopped
-    context, so the read is gated by the live state. The path goes only if
-    `jmd_ctx` accepts an issue in the cycle after its state leaves RUNNING
-    and DRAINING.
-  * `jmd_jobq`: `i_quiesce` to `o_quiesced`. `STATUS.QUIESCED` must fall in
-    the cycle `CTRL.QUIESCE` is cleared, so the path goes only if `jmd_csr`
-    masks a registered flag with its own `QUIESCE` bit.
-  * `jmd_csr`: `i_evt_drain_done` and `i_evt_reset_done` to
-    `o_cfg_pending_valid` and `o_ring_prod`, the clears at the completion of
-    a drain or reset.
-
-  Inside `jmd_egress`, `jmd_lvl`, `jmd_rot` and `jmd_sqrd`, paths also run
-  through one part into the next (see Implementation). Each part's layout
-  assumes a register beyond its ports, and `syn/ports.py` does not yet pair
-  the connections between parts, so those paths are timed only in parts.
-  `make sta-reduced`, which times them whole, has not been run yet.
+- `make sta-reduced` fails. With the wire margin of 668.6 ps, 58 setup
+  endpoints in level stage 3 miss by up to 77.1 ps (from `jmd_lvl_enumerate`
+  into the child-metric multiply of `jmd_lvl_metric`, and inside
+  `jmd_lvl_cancel` and `jmd_bmrg`). The margin is the largest drop from
+  synthesized to routed slack of a laid-out part, which also holds clock tree
+  and resizing effects, and a margin taken from the wires of the layouts'
+  port paths was not measured. Hold misses by 2.0 ps on 640 flip-flop to
+  macro paths of the netlist, which has no hold buffers yet. No RTL was
+  changed for either.
 - `make pnr` is incomplete, so the release check of the layout is not met,
-  and there is no release tag. With the 101 ps port budget only the parts
-  in the layout table of Implementation are laid out, and they pass. The
-  other parts have no layout with that budget.
-- `make synth` was not run to the end on this tree. Its table combines runs
-  of this tree (`jmd_csr`, `jmd_sched`, `jmd_egress`) and of earlier trees,
-  which were timed with the 65 ps budget and before the splits into parts.
-- `make gate-smoke`, `make gate-reset-top` and `make gate-reset` (but for
-  `jmd_egress`) passed on the tree before the scheduler changes and the
-  splits, and have not been run on this tree.
-- Parts synthesized alone add up to about 5% more cells than their units
-  (422,689 against 400,525 with one level stage), because no logic is
-  shared or removed across a part's ports.
+  and there is no release tag. 18 of the 37 parts are laid out and pass
+  (see Implementation). The other 19 have no layout on this tree, among them
+  `jmd_ingress`, whose run was stopped by the memory limit in detailed
+  routing.
+- `make gate-smoke` and `make gate-reset-top` passed on the tree before the
+  scheduler changes and the splits, and have not been run on this tree's
+  netlist.
+- Parts synthesized alone add up to about 3% more cells than the reduced
+  build (833,819 with every level stage against 811,799), because no logic
+  is shared or removed across a part's ports.
 - The rank threshold (a squared norm below 64) sits near the rounding noise,
   so with zero noise variance an exactly dependent column can be normalized
   from noise instead of being flagged deficient. Both models agree on the
@@ -239,6 +227,6 @@ feature, with its reason.
   M18 and M30 are waived because their saturation bounds are never reached.
 - The gate-level smoke model is two-state, so it does not check X. The
   Icarus run from X (`make gate-reset-top`) does.
-- The last level stage is about 176,000 cells, so the full build is up to
-  about 3.8 million cells. Most of a stage is the survivors' symbol paths and
+- The last level stage is about 181,000 cells, so the full build is up to
+  about 3.9 million cells. Most of a stage is the survivors' symbol paths and
   the merge network.
