@@ -194,8 +194,10 @@ feature, with its reason.
   into the child-metric multiply of `jmd_lvl_metric`, and inside
   `jmd_lvl_cancel` and `jmd_bmrg`). The margin is the largest drop from
   synthesized to routed slack of a laid-out part, which also holds clock tree
-  and resizing effects, and a margin taken from the wires of the layouts'
-  port paths was not measured. Hold misses by 2.0 ps on 640 flip-flop to
+  and resizing effects. A margin from the wire delay of the layouts' port
+  paths would be smaller, but it is not measured by any target of this tree.
+  The margin is one clock uncertainty on every setup check, so each setup
+  slack moves by the same amount when it changes. Hold misses by 2.0 ps on 640 flip-flop to
   macro paths of the netlist, which has no hold buffers yet. No RTL was
   changed for either.
 - `make pnr` is incomplete, so the release check of the layout is not met,
