@@ -73,10 +73,10 @@ The runs themselves (log, exit status and coverage data of each test) are in
 Results
 -------
 
-Measured by ``make coverage`` on the tree before the data-port tests
-(``ports_*``), the control tests (``ctl_*``) and the sample-credit fix of
-``jmd_ingress_credit``. All 57 tests of ``TOP_TESTS`` passed, so the data of
-every one is merged, and the target passed.
+Measured by ``make coverage`` in ``.ci/run`` on this tree. Of the 65 tests
+of ``TOP_TESTS``, 64 passed and their data is merged. ``ctl_quiesce`` fails
+as a known issue (see the README), so its run is left out, and the target
+passed.
 
 ======================================== ===================== =====================
 figure                                   lines                 branches
