@@ -309,6 +309,8 @@ cell counts here are those of the placed design.
 +--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
 | ``jmd_sqrd_lane``              | 11,499 | 40.6%       | +935.1 / +19.3 ps  | +1707.2 / +23.8 ps | 0   | 0        | f5f3bd7 | ``pnr-jmd_sqrd_lane``       |
 +--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
+| ``jmd_egress_out``             | 4,732  | 42.1%       | +1437.7 / +66.7 ps | +1979.3 / +45.3 ps | 0   | 0        | f5f3bd7 | ``pnr-jmd_egress_out``      |
++--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
 
 Every run passes. The parts laid out from f5f3bd7 were run on a tree whose
 ``rtl/`` and flow files (``syn/config.mk``, ``syn/constraint.sdc``,
@@ -320,11 +322,12 @@ to this tree touches no file the part reads, apart from ``jmd_pkg.sv`` for
 file. The level stage parts are laid out at stage 7. Of them only
 ``jmd_lvl_cancel`` and ``jmd_bmrg`` take the stage as a parameter, and stage
 7 is their widest instance, so stages 0 to 6 stand on these layouts and are
-not laid out. The other 19 parts have no layout on this tree:
+not laid out. The other 18 parts have no layout on this tree:
 ``jmd_ingress`` (its first run of this tree was stopped by the memory limit
 in detailed routing, and a second, resumed from the same run's global route,
-did not finish in time), ``jmd_chst_row_upper`` and ``jmd_sqrd_matrix``
-(still routing), and ``jmd_egress_out``, ``jmd_egress_store``,
+did not finish in time), ``jmd_chst_row_upper`` (still routing),
+``jmd_sqrd_matrix`` (stopped in detailed routing to free memory), and
+``jmd_egress_store``,
 ``jmd_egress_rsv``, ``jmd_egress_pack``, ``jmd_chst_control``,
 ``jmd_chst_qh_store``, ``jmd_chst_soft_store``, ``jmd_rot_operand``,
 ``jmd_lvl_cancel``, ``jmd_sqrd_load``, ``jmd_sqrd_job``, ``jmd_sqrd_tag``,
