@@ -311,6 +311,8 @@ cell counts here are those of the placed design.
 +--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
 | ``jmd_egress_out``             | 4,732  | 42.1%       | +1437.7 / +66.7 ps | +1979.3 / +45.3 ps | 0   | 0        | f5f3bd7 | ``pnr-jmd_egress_out``      |
 +--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
+| ``jmd_chst_row_upper``         | 25,275 | 40.9%       | +1247.0 / +56.0 ps | +1762.6 / +38.1 ps | 0   | 0        | f5f3bd7 | ``pnr-jmd_chst_row_upper``  |
++--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
 
 Every run passes. The parts laid out from f5f3bd7 were run on a tree whose
 ``rtl/`` and flow files (``syn/config.mk``, ``syn/constraint.sdc``,
@@ -322,11 +324,10 @@ to this tree touches no file the part reads, apart from ``jmd_pkg.sv`` for
 file. The level stage parts are laid out at stage 7. Of them only
 ``jmd_lvl_cancel`` and ``jmd_bmrg`` take the stage as a parameter, and stage
 7 is their widest instance, so stages 0 to 6 stand on these layouts and are
-not laid out. The other 18 parts have no layout on this tree:
+not laid out. The other 17 parts have no layout on this tree:
 ``jmd_ingress`` (its first run of this tree was stopped by the memory limit
 in detailed routing, and a second, resumed from the same run's global route,
-did not finish in time), ``jmd_chst_row_upper`` (still routing),
-``jmd_sqrd_matrix`` (stopped in detailed routing to free memory), and
+did not finish in time), ``jmd_sqrd_matrix`` (stopped in detailed routing to free memory), and
 ``jmd_egress_store``,
 ``jmd_egress_rsv``, ``jmd_egress_pack``, ``jmd_chst_control``,
 ``jmd_chst_qh_store``, ``jmd_chst_soft_store``, ``jmd_rot_operand``,

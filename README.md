@@ -79,8 +79,8 @@ jobs at a time as `nproc` gives, unless `JOBS` is set, and prints the output of
 each job in one piece. The full-build harness library carries the coverage
 points, so `make coverage` reads the runs of `make test` instead of building
 and running the design again. On a clean clone with an empty HOME, `.ci/run`
-took 2,176 s with `JOBS=4` on the eight-core machine it was measured on,
-while four layout runs and a full synthesis shared the machine. A machine with fewer cores runs fewer jobs at a time
+took 2,410 s with `JOBS=4` on the eight-core machine it was measured on,
+while four layout runs shared the machine. A machine with fewer cores runs fewer jobs at a time
 and takes longer (not measured). Other targets:
 
 | target | what it does |
@@ -140,7 +140,7 @@ vector completions), the test says so in its output.
 | proofs at small sizes | every proof decided | 18 proofs, all unbounded (PDR or k-induction), see `doc/formal.rst` | `formal` |
 | deliberate one-line RTL faults of `dv/mutants/mutants.tsv` | 30 rows, each killed or shown equivalent, at most two waived | 30 rows: 26 killed (9 by an RTL assertion, 17 by a testbench check), M24 and M28 equivalent, M18 and M30 waived | `mutants` |
 | synthesis of the full build, every unit alone, slow corner, 400 MHz (see Implementation) | no negative setup slack, and every connection between units, chained through any feedthrough, fits the period | worst unit +467.2 ps (`jmd_sqrd`), 147 connections of which 31 chained through a feedthrough, none failing, worst +810.6 ps | `synth` |
-| layout of the reduced build part by part, 400 MHz, WC and BC (see Implementation) | every part: every net routed, no DRC, no negative setup or hold slack | 19 of 37 parts laid out, every one passing, worst WC setup +339.5 ps (`jmd_bmrg`) and BC hold +0.7 ps (`jmd_jobq`). 18 parts not laid out on this tree (see known issues) | `pnr` |
+| layout of the reduced build part by part, 400 MHz, WC and BC (see Implementation) | every part: every net routed, no DRC, no negative setup or hold slack | 20 of 37 parts laid out, every one passing, worst WC setup +339.5 ps (`jmd_bmrg`) and BC hold +0.7 ps (`jmd_jobq`). 17 parts not laid out on this tree (see known issues) | `pnr` |
 | whole-netlist timing of the stitched reduced netlist, setup at WC and hold at BC, ideal clock, a wire margin of 668.6 ps from the part layouts (see Implementation) | no negative setup or hold slack | setup -77.1 ps (level stage 3, `jmd_lvl_enumerate` to `jmd_lvl_metric`, +591.5 ps without the margin), hold -2.0 ps (`jmd_sqrd_job` into a `jmd_chst_qh_store` macro, before hold buffers) | `sta-reduced` |
 | gate level, reduced netlist synthesized by units and stitched (see Implementation) | one top-level test passes, control outputs known from X | the four units that drive control outputs pass from X alone (`gate-reset`). The whole netlist was not run on this tree | `gate-reset`, `gate-smoke`, `gate-reset-top` |
 
@@ -201,8 +201,8 @@ feature, with its reason.
   macro paths of the netlist, which has no hold buffers yet. No RTL was
   changed for either.
 - `make pnr` is incomplete, so the release check of the layout is not met,
-  and there is no release tag. 19 of the 37 parts are laid out and pass
-  (see Implementation). The other 18 have no layout on this tree, among them
+  and there is no release tag. 20 of the 37 parts are laid out and pass
+  (see Implementation). The other 17 have no layout on this tree, among them
   `jmd_ingress`, whose run was stopped by the memory limit in detailed
   routing.
 - `make gate-smoke` and `make gate-reset-top` passed on the tree before the
