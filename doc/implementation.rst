@@ -324,16 +324,16 @@ to this tree touches no file the part reads, apart from ``jmd_pkg.sv`` for
 file. The level stage parts are laid out at stage 7. Of them only
 ``jmd_lvl_cancel`` and ``jmd_bmrg`` take the stage as a parameter, and stage
 7 is their widest instance, so stages 0 to 6 stand on these layouts and are
-not laid out. The other 17 parts have no layout on this tree:
-``jmd_ingress`` (its first run of this tree was stopped by the memory limit
-in detailed routing, and a second, resumed from the same run's global route,
-did not finish in time), ``jmd_sqrd_matrix`` (stopped in detailed routing to free memory), and
-``jmd_egress_store``,
-``jmd_egress_rsv``, ``jmd_egress_pack``, ``jmd_chst_control``,
-``jmd_chst_qh_store``, ``jmd_chst_soft_store``, ``jmd_rot_operand``,
-``jmd_lvl_cancel``, ``jmd_sqrd_load``, ``jmd_sqrd_job``, ``jmd_sqrd_tag``,
-``jmd_sqrd_operand``, ``jmd_sqrd_result``, ``jmd_sqrd_scalar`` and
-``jmd_sqrd_wb``. The sum of the parts' cells is therefore not given.
+not laid out. The other 17 parts have no layout on this tree: ``jmd_ingress``
+(its first run of this tree was stopped by the memory limit in detailed
+routing, and a second, resumed from the same run's global route, did not
+finish in time), ``jmd_sqrd_matrix`` (stopped in detailed routing to free
+memory), and ``jmd_egress_store``, ``jmd_egress_rsv``, ``jmd_egress_pack``,
+``jmd_chst_control``, ``jmd_chst_qh_store``, ``jmd_chst_soft_store``,
+``jmd_rot_operand``, ``jmd_lvl_cancel``, ``jmd_sqrd_load``, ``jmd_sqrd_job``,
+``jmd_sqrd_tag``, ``jmd_sqrd_operand``, ``jmd_sqrd_result``,
+``jmd_sqrd_scalar`` and ``jmd_sqrd_wb``. The sum of the parts' cells is
+therefore not given.
 
 Earlier layouts (14 parts, all passing, worst WC setup +386.6 ps) used the
 65 ps budget and the units before their split, so they are not counted here.
