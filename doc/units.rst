@@ -252,10 +252,12 @@ The read master ``jmd_axi_rd`` takes a context's read only while the
 context's count of reads is below ``i_axi_limit`` of the same cycle. A read
 counts from the cycle it is taken up to and including the cycle after its
 last beat is accepted, because the beat passes one register first.
-``o_quiesced`` is a registered idle flag gated by ``i_quiesce`` of the same
-cycle. It is the one path from an input to an output of ``jmd_jobq``, kept
-because ``STATUS.QUIESCED`` must fall in the cycle ``CTRL.QUIESCE`` is
-cleared and ``jmd_csr`` reads the flag as it is.
+No read is taken while ``i_quiesce`` is high. ``o_quiesced`` is ``i_quiesce``
+of the same cycle with every tracker free, and the trackers are registers, so
+it follows the same count: a read whose last beat is accepted in cycle t
+holds it low up to t+1. It is the one path from an input to an output of
+``jmd_jobq``, kept because ``STATUS.QUIESCED`` must rise in the cycle in which
+``CTRL.QUIESCE`` takes effect and ``jmd_csr`` reads the flag as it is.
 
 jmd_sqrd
 --------

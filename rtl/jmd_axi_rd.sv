@@ -102,7 +102,6 @@ module jmd_axi_rd
   logic [      AXI_DW-1:0] beat_data_r;
   logic                    beat_error_r;
   logic                    beat_drop_r;
-  logic                    quiesced_r;
 
   // Free tracker, lowest index first
   always_comb begin
@@ -303,15 +302,7 @@ module jmd_axi_rd
   end
 
   // Quiesce
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      quiesced_r <= 1'b0;
-    end else begin
-      quiesced_r <= i_quiesce && (trk_busy_r == '0);
-    end
-  end
-
-  assign o_quiesced = quiesced_r && i_quiesce;
+  assign o_quiesced = i_quiesce && (trk_busy_r == '0);
 
 `ifndef SYNTHESIS
   logic [AXI_TRACKERS-1:0] issued_r;

@@ -230,7 +230,6 @@ module axi_props
           (beat_ctx_r[0] == u_axi.trk_ctx_r[u_axi.r_id_r] &&
           beat_tag_r[0] == u_axi.trk_tag_r[u_axi.r_id_r] &&
           beat_index_r[0] == u_axi.trk_index_r[u_axi.r_id_r]));
-      h_quiesced : assert (!u_axi.quiesced_r || u_axi.trk_busy_r == '0);
     end
   end
 
