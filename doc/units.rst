@@ -908,7 +908,7 @@ jmd_csr
    output logic [15:0]           o_ring_prod [NUM_CTX],
    input  logic [15:0]           i_ring_cons [NUM_CTX],
    output logic [3:0]            o_axi_limit [NUM_CTX],
-   output logic                  o_quiesce,
+   output logic                  o_quiesce,        // no read may be taken
    input  logic                  i_quiesced,
    output mode_t                 o_cfg_active [NUM_CTX],
    output mode_t                 o_cfg_pending [NUM_CTX],
@@ -935,6 +935,12 @@ jmd_csr
    input  logic [NUM_CTX-1:0]    i_evt_drain_done,
    input  logic [31:0]           i_stat [NUM_CTX][5],
    output logic [NUM_CTX-1:0]    o_stat_clr
+
+``o_quiesce`` rises in the cycle in which the write that sets
+``CTRL.QUIESCE`` is performed, one cycle before the write takes effect,
+because a read that ``jmd_jobq`` takes in a cycle is presented on AR in the
+next one. It falls when a write that clears the bit takes effect.
+``STATUS.QUIESCED`` is ``i_quiesced`` while the register bit is set.
 
 ``o_cmd_enable``, ``o_cmd_drain``, ``o_cmd_reset`` and ``o_stat_clr`` are
 one-cycle pulses in the cycle in which the ``CTX_CMD`` or ``STAT_CLR`` write is

@@ -260,6 +260,7 @@ module jmd_csr
   logic  [    BLOCK_W-1:0] rd_block;
 
   // Global registers
+  logic                    wr_ctrl;
   logic                    quiesce_r;
   logic  [  RSV_SUM_W-1:0] rsv_sum_r;
   logic  [  RSV_SUM_W-1:0] rsv_sum_new;
@@ -351,15 +352,20 @@ module jmd_csr
   assign rd_ctx = CTX_W'(rd_block - FIRST_CTX_BLOCK);
 
   // Global control
+  assign wr_ctrl = wr_valid && wr_global && wr_addr[BLOCK_LSB:2] == G_CTRL;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       quiesce_r <= 1'b0;
-    end else if (wr_valid && wr_global && wr_addr[BLOCK_LSB:2] == G_CTRL) begin
+    end else if (wr_ctrl) begin
       quiesce_r <= wr_data[CTRL_QUIESCE];
     end
   end
 
-  assign o_quiesce = quiesce_r;
+  // A read taken by jmd_jobq reaches AR one cycle later, so the stop goes out
+  // already in the cycle the write that sets QUIESCE is performed. STATUS
+  // follows the register itself.
+  assign o_quiesce = quiesce_r || (wr_ctrl && wr_data[CTRL_QUIESCE]);
 
   // Egress reserve pool
   // The sum of every context's reserve is kept in a register, so an EGR_RSV
@@ -649,7 +655,7 @@ module jmd_csr
           rd_data[CAPS_K_MAX_LSB+:CAPS_K_MAX_W]     = CAPS_K_MAX_W'(K_MAX);
         end
         G_CTRL:       rd_data[CTRL_QUIESCE] = quiesce_r;
-        G_STATUS:     rd_data[STATUS_QUIESCED] = i_quiesced;
+        G_STATUS:     rd_data[STATUS_QUIESCED] = i_quiesced && quiesce_r;
         G_IRQ_STATUS: rd_data[NUM_CTX-1:0] = irq_status;
         G_POOLS: begin
           rd_data[POOLS_SMP_LSB+:PAGES_W] = PAGES_W'(SMP_SHARED_PAGES);

@@ -929,13 +929,39 @@ module tb_csr;
     check_reg("RING_CONS", ctx_addr(c, R_RING_CONS), 32'hBEEF);
     check_reg("CTX_STATE", ctx_addr(c, R_CTX_STATE), 32'h0A04);
     check_reg("FAULT", ctx_addr(c, R_FAULT), 32'hA);
-    check_reg("STATUS", A_STATUS, 32'h1);
+    check_reg("STATUS with CTRL.QUIESCE clear", A_STATUS, 32'h0);
     write(A_CTRL, 32'hFFFF_FFFF);
     check_reg("CTRL", A_CTRL, 32'h1);
+    check_reg("STATUS", A_STATUS, 32'h1);
     if (!quiesce) begin
       error("o_quiesce low with CTRL.QUIESCE set");
     end
     write(A_CTRL, 32'h0);
+
+    // o_quiesce rises in the cycle the write is performed, one cycle before
+    // BVALID, and falls with BVALID
+    for (int value = 1; value >= 0; value--) begin
+      fork
+        write(A_CTRL, 32'(value));
+        begin
+          int change = -1;
+          int response = -1;
+          for (int t = 0; t < 12; t++) begin
+            @(negedge clk);
+            if (change < 0 && quiesce == logic'(value)) begin
+              change = t;
+            end
+            if (response < 0 && s_bvalid) begin
+              response = t;
+            end
+          end
+          if (response < 0 || change != response - value) begin
+            error($sformatf("o_quiesce became %0d in cycle %0d and BVALID rose in cycle %0d", value,
+                            change, response));
+          end
+        end
+      join
+    end
     ring_cons[c] <= '0;
     ctx_state[c] <= CTX_DISABLED;
     ctx_epoch[c] <= '0;
