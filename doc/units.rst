@@ -871,6 +871,7 @@ jmd_ctx
    input  logic [CTX_W-1:0]      i_retire_ctx,
    output ctx_state_e            o_ctx_state [NUM_CTX],
    output logic [EPOCH_W-1:0]    o_ctx_epoch [NUM_CTX],
+   output logic [EPOCH_W-1:0]    o_state_epoch [NUM_CTX],  // to jmd_csr
    output logic [NUM_CTX-1:0]    o_ctx_enable,     // pulse to the units
    output logic [NUM_CTX-1:0]    o_ctx_flush,      // pulse to the units
    output logic [3:0]            o_fault_cause [NUM_CTX],
@@ -892,7 +893,18 @@ jmd_ctx
 
 A reset or drain completion raises ``o_ctx_flush`` for one cycle and then
 waits until ``i_busy_ingress`` and ``i_busy_egress`` fall before it reports
-completion. ``o_fault_cause`` is kept through the flush and cleared with the
+completion.
+
+The context has two epochs. ``o_state_epoch`` is the one ``CTX_STATE``
+shows, and every ``RESET`` increments it, also while RESETTING. The units tag
+work with ``o_ctx_epoch``, which moves only on the ``RESET`` that starts a
+reset. All work in flight then carries the tag from before the reset, and
+``RESET`` writes repeated while RESETTING could otherwise bring the 4-bit
+epoch back to that tag and let the work through. For example, after a reset
+from epoch 5 with two more ``RESET`` writes while RESETTING, ``CTX_STATE``
+shows epoch 8 and the work tags carry 6. A ``RESET`` while RESETTING does not
+restart the reset, except that one in its last cycle keeps the context
+RESETTING for one more cycle. ``o_fault_cause`` is kept through the flush and cleared with the
 return to DISABLED. Commands and ``i_stat_clr`` act at the end of the cycle in
 which they are high.
 
@@ -927,7 +939,7 @@ jmd_csr
    output logic [NUM_CTX-1:0]    o_cmd_drain,
    output logic [NUM_CTX-1:0]    o_cmd_reset,
    input  ctx_state_e            i_ctx_state [NUM_CTX],
-   input  logic [EPOCH_W-1:0]    i_ctx_epoch [NUM_CTX],
+   input  logic [EPOCH_W-1:0]    i_ctx_epoch [NUM_CTX],  // o_state_epoch of jmd_ctx
    input  logic [NUM_CTX-1:0]    i_ctx_flush,      // not used
    input  logic [3:0]            i_fault_cause [NUM_CTX],
    input  logic [NUM_CTX-1:0]    i_evt_fault,

@@ -31,6 +31,7 @@ module jmd_ctx
     input  logic       [  CTX_W-1:0] i_retire_ctx,
     output ctx_state_e               o_ctx_state     [NUM_CTX],
     output logic       [EPOCH_W-1:0] o_ctx_epoch     [NUM_CTX],
+    output logic       [EPOCH_W-1:0] o_state_epoch   [NUM_CTX],
     output logic       [NUM_CTX-1:0] o_ctx_enable,
     output logic       [NUM_CTX-1:0] o_ctx_flush,
     output logic       [        3:0] o_fault_cause   [NUM_CTX],
@@ -75,6 +76,7 @@ module jmd_ctx
 
   ctx_state_e                   state_r          [  NUM_CTX];
   logic       [    EPOCH_W-1:0] epoch_r          [  NUM_CTX];
+  logic       [    EPOCH_W-1:0] state_epoch_r    [  NUM_CTX];
   logic       [    CAUSE_W-1:0] cause_r          [  NUM_CTX];
   logic       [      FIN_W-1:0] finish_r         [  NUM_CTX];
   logic       [   SETTLE_W-1:0] settle_r         [  NUM_CTX];
@@ -134,9 +136,10 @@ module jmd_ctx
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int c = 0; c < NUM_CTX; c++) begin
-        state_r[c]  <= CTX_DISABLED;
-        epoch_r[c]  <= '0;
-        cause_r[c]  <= '0;
+        state_r[c] <= CTX_DISABLED;
+        epoch_r[c] <= '0;
+        state_epoch_r[c] <= '0;
+        cause_r[c] <= '0;
         finish_r[c] <= FIN_IDLE;
         settle_r[c] <= '0;
       end
@@ -173,6 +176,14 @@ module jmd_ctx
         drain_go  = i_cmd_drain[c] && (state_r[c] == CTX_RUNNING);
         enable_go = i_cmd_enable[c] && (state_r[c] == CTX_DISABLED);
 
+        // CTX_STATE shows an epoch that every RESET moves. The epoch that
+        // tags work moves only on the RESET that starts a reset, so that
+        // RESETs repeated while RESETTING cannot wrap it back to the tag of
+        // the work still in flight.
+        if (i_cmd_reset[c]) begin
+          state_epoch_r[c] <= state_epoch_r[c] + 1'b1;
+        end
+
         // A reset in the cycle of a fault wins and the fault is dropped
         if (!reset_go && (runs || state_r[c] == CTX_FAULTED)) begin
           cause_r[c] <= cause_r[c] | cause_in;
@@ -205,8 +216,10 @@ module jmd_ctx
                 settle_r[c] <= SETTLE_W'(SETTLE);
               end
             end
+            // A RESET in what would be the last RESETTING cycle keeps the
+            // context RESETTING for one more cycle
             FIN_UNITS: begin
-              if (!i_busy_ingress[c] && !i_busy_egress[c]) begin
+              if (!i_busy_ingress[c] && !i_busy_egress[c] && !i_cmd_reset[c]) begin
                 state_r[c]          <= CTX_DISABLED;
                 cause_r[c]          <= '0;
                 finish_r[c]         <= FIN_IDLE;
@@ -223,6 +236,7 @@ module jmd_ctx
 
   assign o_ctx_state = state_r;
   assign o_ctx_epoch = epoch_r;
+  assign o_state_epoch = state_epoch_r;
   assign o_fault_cause = cause_r;
   assign o_ctx_enable = enable_r;
   assign o_ctx_flush = flush_r;

@@ -81,6 +81,7 @@ module jmd_top
   // Context control
   ctx_state_e                            ctx_state         [     NUM_CTX];
   logic       [    EPOCH_W-1:0]          ctx_epoch         [     NUM_CTX];
+  logic       [    EPOCH_W-1:0]          state_epoch       [     NUM_CTX];
   logic       [    NUM_CTX-1:0]          ctx_enable;
   logic       [    NUM_CTX-1:0]          ctx_flush;
   logic       [    NUM_CTX-1:0]          cmd_enable;
@@ -277,7 +278,7 @@ module jmd_top
       .o_cmd_drain        (cmd_drain),
       .o_cmd_reset        (cmd_reset),
       .i_ctx_state        (ctx_state),
-      .i_ctx_epoch        (ctx_epoch),
+      .i_ctx_epoch        (state_epoch),
       .i_ctx_flush        (ctx_flush),
       .i_fault_cause      (fault_cause),
       .i_evt_fault        (evt_fault),
@@ -311,6 +312,7 @@ module jmd_top
       .i_retire_ctx    (soft_vec.tag.ctx),
       .o_ctx_state     (ctx_state),
       .o_ctx_epoch     (ctx_epoch),
+      .o_state_epoch   (state_epoch),
       .o_ctx_enable    (ctx_enable),
       .o_ctx_flush     (ctx_flush),
       .o_fault_cause   (fault_cause),

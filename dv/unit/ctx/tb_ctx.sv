@@ -40,6 +40,7 @@ module tb_ctx;
   logic [CTX_W-1:0] retire_ctx;
   ctx_state_e ctx_state[N];
   logic [EPOCH_W-1:0] ctx_epoch[N];
+  logic [EPOCH_W-1:0] state_epoch[N];
   logic [N-1:0] ctx_enable;
   logic [N-1:0] ctx_flush;
   logic [3:0] cause[N];
@@ -81,6 +82,7 @@ module tb_ctx;
       .i_retire_ctx    (retire_ctx),
       .o_ctx_state     (ctx_state),
       .o_ctx_epoch     (ctx_epoch),
+      .o_state_epoch   (state_epoch),
       .o_ctx_enable    (ctx_enable),
       .o_ctx_flush     (ctx_flush),
       .o_fault_cause   (cause),
@@ -135,6 +137,7 @@ module tb_ctx;
     bit units_idle;
     ctx_state_e state;
     bit [EPOCH_W-1:0] epoch;
+    bit [EPOCH_W-1:0] state_epoch;
     bit [3:0] cause;
   } ctx_view_t;
 
@@ -160,7 +163,8 @@ module tb_ctx;
   int cov_reset_wins;
   int cov_reset_disabled;
   int cov_clear_wins;
-  int cov_reset_ignored;
+  int cov_reset_again;
+  int cov_reset_held;
   int cov_cause_cleared;
 
   // Checks on the state each context shows now against last cycle's inputs
@@ -193,8 +197,16 @@ module tb_ctx;
           cov_reset_disabled++;
         end
       end else begin
+        // A RESET while RESETTING keeps the reset going, and one in its last
+        // cycle holds the context RESETTING for one more cycle
         if (p.reset) begin
-          cov_reset_ignored++;
+          cov_reset_again++;
+          if (flushed[c] && p.units_idle) begin
+            cov_reset_held++;
+          end
+          if (ctx_state[c] != CTX_RESETTING) begin
+            error($sformatf("context %0d RESET while RESETTING left it %s", c, ctx_state[c].name()));
+          end
         end
         if (ctx_epoch[c] != p.epoch) begin
           error($sformatf("context %0d epoch changed without a reset", c));
@@ -221,6 +233,12 @@ module tb_ctx;
             error($sformatf("context %0d finished without a flush or with busy units", c));
           end
         end
+      end
+
+      // Every RESET moves the epoch of CTX_STATE
+      if (state_epoch[c] != p.state_epoch + EPOCH_W'(p.reset)) begin
+        error($sformatf("context %0d CTX_STATE epoch %0d after %0d with RESET %0b", c, state_epoch[c],
+                        p.state_epoch, p.reset));
       end
 
       // Pulses
@@ -436,6 +454,7 @@ module tb_ctx;
       prev[c].units_idle = !busy_ingress[c] && !busy_egress[c];
       prev[c].state = ctx_state[c];
       prev[c].epoch = ctx_epoch[c];
+      prev[c].state_epoch = state_epoch[c];
       prev[c].cause = cause[c];
     end
   endtask
@@ -480,7 +499,8 @@ module tb_ctx;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     for (int c = 0; c < N; c++) begin
-      if (ctx_state[c] != CTX_DISABLED || ctx_epoch[c] != '0 || cause[c] != '0) begin
+      if (ctx_state[c] != CTX_DISABLED || ctx_epoch[c] != '0 || state_epoch[c] != '0
+          || cause[c] != '0) begin
         error("state after reset");
       end
     end
@@ -491,15 +511,15 @@ module tb_ctx;
       end
       drive(cycle < CYCLES / 2 ? 0 : 1);
     end
-    $display("enables %0d, drains done %0d, resets done %0d (from DISABLED %0d, ignored %0d)",
-             cov_enable, cov_drain_done, cov_reset_done, cov_reset_disabled, cov_reset_ignored);
+    $display("enables %0d, drains done %0d, resets done %0d (from DISABLED %0d, again while RESETTING %0d, in the last cycle %0d)",
+             cov_enable, cov_drain_done, cov_reset_done, cov_reset_disabled, cov_reset_again, cov_reset_held);
     $display("faults %0d, causes added while faulted %0d, resets winning over a fault %0d",
              cov_fault, cov_accumulate, cov_reset_wins);
     $display("statistics clears meeting an increment %0d, causes cleared at completion %0d",
              cov_clear_wins, cov_cause_cleared);
     if (cov_enable < 100 || cov_drain_done < 20 || cov_reset_done < 100 || cov_fault < 100
         || cov_accumulate < 20 || cov_reset_wins < 5 || cov_reset_disabled < 5
-        || cov_clear_wins < 20 || cov_reset_ignored < 5 || cov_cause_cleared < 5) begin
+        || cov_clear_wins < 20 || cov_reset_again < 5 || cov_cause_cleared < 5) begin
       error("a case was not reached often enough");
     end
     if (errors != 0) begin
