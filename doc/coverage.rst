@@ -74,9 +74,10 @@ Results
 -------
 
 Measured by ``make coverage`` in ``.ci/run`` on this tree. Of the 65 tests
-of ``TOP_TESTS``, 64 passed and their data is merged. ``ctl_quiesce`` fails
-as a known issue (see the README), so its run is left out, and the target
-passed.
+of ``TOP_TESTS``, 64 passed and their data is merged. ``ctl_quiesce`` failed
+then as a known issue, so its run is left out, and the target passed. It
+passes since the fixes of findings 33 to 35 in the design review, and the
+figures below have not been measured again since.
 
 ======================================== ===================== =====================
 figure                                   lines                 branches
@@ -351,7 +352,6 @@ committed region (``rate_removed``, ``iso_committed_all``, ``rate_refused``)
 in ``dv/tb/tb_tests_shares.cpp``. The tests of the data ports (``ports_*``)
 are in ``dv/tb/tb_tests_ports.cpp``, and the control tests (``ctl_stop``,
 ``ctl_commit``, ``ctl_quiesce``) in ``dv/tb/tb_tests_control.cpp``.
-``ctl_quiesce`` is a known issue (see the README).
 
 Every run of the harness also checks, whatever the test, that every LLR matches
 the model, that ``TKEEP``, ``TLAST`` and ``TID`` are right, that no block is
@@ -387,8 +387,8 @@ AXI reads, IDs, order, interleave, 4 KB split   every test (memory model)       
 eight trackers in use                           ``rel_axi_limit``                            yes on the full build, printed
                                                                                              only on the reduced one
 ``AXI_LIMIT``, lowered with reads in flight     ``multi``, ``rel_axi_limit``                 yes
-``CTRL.QUIESCE``, ``STATUS.QUIESCED``           ``rel_quiesce``, ``global_reset``,           yes, the cycle of effect fails in
-                                                ``ctl_quiesce``                              ``ctl_quiesce``
+``CTRL.QUIESCE``, ``STATUS.QUIESCED``           ``rel_quiesce``, ``global_reset``,           yes
+                                                ``ctl_quiesce``
 AXI error faults its own context only           ``axi_error``, ``ports_axi_resp``            yes
 no read presented once FAULTED                  ``ports_axi_resp``                           yes
 ``EXOKAY`` is not an error                      ``ports_axi_resp``                           yes
@@ -442,8 +442,8 @@ no descriptor read while DRAINING, drain        ``rel_drain``                   
 waits for LLR credits, RESET while DRAINING
 commands that do not apply are ignored          ``rel_regs``, ``rel_ring_err``,              yes
                                                 ``corner_reset_access``, ``ctl_stop``
-epoch                                           ``ctx_reset``, ``rel_regs`` (wraps),         yes, a second RESET while
-                                                ``ctl_quiesce`` (second RESET)               RESETTING fails in ``ctl_quiesce``
+epoch                                           ``ctx_reset``, ``rel_regs`` (wraps),         yes
+                                                ``ctl_quiesce`` (second RESET)
 statistics ``STAT_*``, ``STAT_CLR``             every test (``finish_clean``), ``rel_regs``  yes
                                                 ``ctl_stop`` (kept by a drain or reset),
                                                 ``ctl_commit`` (``STAT_BLK``)

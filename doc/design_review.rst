@@ -296,3 +296,46 @@ Findings
        stitched reduced netlist whole, with one wire margin.
      - ``make test-ports`` checks the chaining on hand-written logs and
        passes. The results of both on this tree are in the README.
+   * - 33
+     - A ``CTRL`` write that sets ``QUIESCE`` takes effect in the cycle
+       after it is performed, but ``jmd_axi_rd`` stopped taking reads only
+       from that cycle on. A read taken in the cycle the write was performed
+       reached AR in the cycle of effect.
+     - minor
+     - ``jmd_csr`` raises ``o_quiesce`` already in the cycle in which the
+       write that sets the bit is performed, and ``STATUS.QUIESCED`` is
+       gated by the register bit itself, so it still rises with the effect.
+     - ``test-top-ctl_quiesce`` and ``test-top-reduced-ctl_quiesce`` set
+       ``QUIESCE`` to take effect one cycle before, in and one cycle after
+       the cycle of a channel fetch's AR handshake, and pass at seeds 1 to 3.
+       ``test-csr`` checks that ``o_quiesce`` rises one cycle before
+       ``BVALID``.
+   * - 34
+     - ``STATUS.QUIESCED`` came from a registered idle flag, so it rose one
+       cycle after ``QUIESCE`` took effect with no read outstanding, and
+       three cycles after the last beat of the last read, one cycle later
+       than the count of outstanding reads in the interface specification.
+     - minor
+     - ``jmd_axi_rd`` forms ``o_quiesced`` from ``i_quiesce`` and its
+       tracker registers without a further register, so a read stops
+       holding it low two cycles after its last beat.
+     - ``test-top-ctl_quiesce`` and ``test-top-reduced-ctl_quiesce`` sample
+       ``STATUS`` in the cycle of effect and around the last beat of a held
+       read (0 at L-1, 1 at L+2) and pass at seeds 1 to 3.
+       ``make formal-axi-ctx4`` proves ``p_quiesced_idle`` on the new flag.
+   * - 35
+     - A second ``CTX_CMD`` RESET while RESETTING was ignored and left the
+       epoch as it was. Counting it on the one epoch would let 16 such
+       writes bring the 4-bit epoch back to the tag of the work still in
+       flight, which would then not be discarded.
+     - minor
+     - ``jmd_ctx`` keeps the epoch that ``CTX_STATE`` shows apart from the
+       epoch that tags work. Every RESET increments the first, and the
+       second moves only on the RESET that starts a reset. A RESET while
+       RESETTING does not restart the reset, and one in its last cycle keeps
+       the context RESETTING for one more cycle.
+     - ``test-top-ctl_quiesce`` and ``test-top-reduced-ctl_quiesce`` write
+       RESET twice while a read of the context is held and check the epoch,
+       one LLR abort and one credit clear, and pass at seeds 1 to 3.
+       ``test-ctx`` checks the shown epoch after every RESET and the held
+       last cycle.

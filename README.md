@@ -157,22 +157,6 @@ unit and by part.
 Each line is a failing test, a missed or unmeasured target, or a missing
 feature, with its reason.
 
-- `test-top-ctl_quiesce` and `test-top-reduced-ctl_quiesce` fail and are
-  listed in `KNOWN_FAIL`. They show the same outcomes on both builds at seeds
-  1 to 3:
-  * A `CTRL` write that sets `QUIESCE` takes effect two cycles after it is
-    accepted, but a channel fetch was still taken in that cycle. One cycle
-    later none was taken. The read taken late holds `STATUS.QUIESCED` low
-    until it completes, so the quiesce before a global reset still works.
-  * With no read outstanding, `STATUS.QUIESCED` reads 1 one cycle after
-    `QUIESCE` takes effect instead of in that cycle. After the last beat of
-    the last read it first reads 1 three cycles later. The interface counts a
-    read only until its last beat is accepted, and `units.rst` counts one
-    cycle more.
-  * A second `CTX_CMD` RESET while RESETTING leaves the epoch as it is, so the
-    reset ends with the epoch raised by one. `interface.rst` says that RESET
-    moves any state to RESETTING and increments the epoch.
-
 - Fairness is read as 3 percentage points of the weight's share. With block
   lengths that are not multiples of 16 the worst window is 0.66 points off,
   which is 5.1% of the share, so the relative reading of 3% is missed.
