@@ -81,6 +81,7 @@ module tb_csr;
   logic       [           3:0] axi_limit         [NUM_CTX];
   logic                        quiesce;
   logic                        quiesced;
+  logic                        quiesced_follows;
   mode_t                       cfg_active        [NUM_CTX];
   mode_t                       cfg_pending       [NUM_CTX];
   logic       [   NUM_CTX-1:0] cfg_pending_valid;
@@ -135,7 +136,7 @@ module tb_csr;
       .i_ring_cons        (ring_cons),
       .o_axi_limit        (axi_limit),
       .o_quiesce          (quiesce),
-      .i_quiesced         (quiesced),
+      .i_quiesced         (quiesced_follows ? quiesce : quiesced),
       .o_cfg_active       (cfg_active),
       .o_cfg_pending      (cfg_pending),
       .o_cfg_pending_valid(cfg_pending_valid),
@@ -982,6 +983,24 @@ module tb_csr;
     write(ctx_addr(c, R_WEIGHT), 32'd1);
   endtask
 
+  // STATUS read together with a CTRL write returns the value from before the
+  // write. i_quiesced follows o_quiesce here, as jmd_axi_rd gives it with no
+  // read open, so STATUS must not rise in the cycle a setting write is
+  // performed even though o_quiesce already does.
+  task automatic test_quiesce_same_cycle();
+    logic [31:0] data;
+    quiesced_follows = 1'b1;
+    write_and_read(A_CTRL, 32'h1, A_STATUS, data);
+    expect_eq("STATUS read with the write that sets QUIESCE", data, 32'h0);
+    check_reg("STATUS after the write that sets QUIESCE", A_STATUS, 32'h1);
+    write_and_read(A_CTRL, 32'h1, A_STATUS, data);
+    expect_eq("STATUS read with a write that keeps QUIESCE", data, 32'h1);
+    write_and_read(A_CTRL, 32'h0, A_STATUS, data);
+    expect_eq("STATUS read with the write that clears QUIESCE", data, 32'h1);
+    check_reg("STATUS after the write that clears QUIESCE", A_STATUS, 32'h0);
+    quiesced_follows = 1'b0;
+  endtask
+
   initial begin
     rng = new(plusarg_seed(), 32'h0c5f);
     errors = 0;
@@ -997,6 +1016,7 @@ module tb_csr;
     s_araddr = '0;
     s_rready = 1'b0;
     quiesced = 1'b0;
+    quiesced_follows = 1'b0;
     cfg_apply = '0;
     ctx_flush = '0;
     evt_fault = '0;
@@ -1054,6 +1074,7 @@ module tb_csr;
     test_rate_bound();
     test_events();
     test_same_cycle();
+    test_quiesce_same_cycle();
 
     $display("tb_csr: %0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 100) begin

@@ -459,6 +459,147 @@ module tb_ctx;
     end
   endtask
 
+  // Directed resets of one context
+  // Each run starts from a global reset with every unit idle. Bit t of
+  // resets (enables) gives a RESET (ENABLE) in cycle t, and the job queue
+  // reads busy in cycles below busy_until. Cycle counts are from cycle 0.
+  localparam int DIRECTED_CTX = 1;
+  localparam int DIRECTED_CYCLES = 120;
+
+  typedef struct {
+    int done_at;    // first cycle read as DISABLED after RESETTING, or -1
+    int flush_at;   // first cycle with the flush pulse, or -1
+    int flushes;
+    int reset_events;
+    bit enabled;    // the context was RUNNING at the end
+    bit [EPOCH_W-1:0] epoch;
+    bit [EPOCH_W-1:0] state_epoch;
+  } reset_run_t;
+
+  task automatic quiet_inputs();
+    cmd_enable = '0;
+    cmd_drain = '0;
+    cmd_reset = '0;
+    fault = 1'b0;
+    len_fault = 1'b0;
+    issue = 1'b0;
+    retire = 1'b0;
+    stat_vec = 1'b0;
+    stat_blk = 1'b0;
+    stat_qr = 1'b0;
+    stat_drop = 1'b0;
+    stat_proto = 1'b0;
+    stat_clr = '0;
+    busy_jobq = '0;
+    busy_sqrd = '0;
+    busy_sched = '0;
+    busy_ingress = '0;
+    busy_egress = '0;
+    for (int c = 0; c < N; c++) begin
+      bank_info[c][0] = '0;
+      bank_info[c][1] = '0;
+    end
+  endtask
+
+  task automatic reset_run(bit [127:0] resets, bit [127:0] enables, int busy_until,
+                           output reset_run_t run);
+    bit left;
+    rst_n = 1'b0;
+    quiet_inputs();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    run.done_at = -1;
+    run.flush_at = -1;
+    run.flushes = 0;
+    run.reset_events = 0;
+    left = 1'b0;
+    for (int t = 0; t < DIRECTED_CYCLES; t++) begin
+      cmd_reset[DIRECTED_CTX] = resets[t];
+      cmd_enable[DIRECTED_CTX] = enables[t];
+      busy_jobq[DIRECTED_CTX] = t < busy_until;
+      @(negedge clk);
+      if (ctx_flush[DIRECTED_CTX]) begin
+        run.flushes++;
+        if (run.flush_at < 0) begin
+          run.flush_at = t + 1;
+        end
+      end
+      run.reset_events += int'(evt_reset_done[DIRECTED_CTX]);
+      if (ctx_state[DIRECTED_CTX] == CTX_RESETTING) begin
+        left = 1'b1;
+      end else if (left && run.done_at < 0) begin
+        run.done_at = t + 1;
+      end
+    end
+    run.enabled = ctx_state[DIRECTED_CTX] == CTX_RUNNING;
+    run.epoch = ctx_epoch[DIRECTED_CTX];
+    run.state_epoch = state_epoch[DIRECTED_CTX];
+    quiet_inputs();
+  endtask
+
+  task automatic expect_run(string name, reset_run_t run, int done_at, int resets);
+    if (run.done_at != done_at || run.flushes != 1 || run.reset_events != 1
+        || run.epoch != EPOCH_W'(1) || run.state_epoch != EPOCH_W'(resets) || run.enabled) begin
+      error($sformatf(
+            "%s: DISABLED from cycle %0d (expected %0d), %0d flushes, %0d RESET_DONE, work epoch %0d, CTX_STATE epoch %0d (expected %0d), RUNNING %0b",
+            name, run.done_at, done_at, run.flushes, run.reset_events, run.epoch, run.state_epoch,
+            EPOCH_W'(resets), run.enabled));
+    end
+  endtask
+
+  task automatic directed_resets();
+    reset_run_t run;
+    int base;
+    int last;
+    int storm_end;
+
+    // One RESET, for the cycle of completion without further commands
+    reset_run(128'h1, '0, 0, run);
+    base = run.done_at;
+    expect_run("one RESET", run, base, 1);
+    if (base < 3 || base > 40) begin
+      error($sformatf("one RESET completes in cycle %0d", base));
+      return;
+    end
+    last = base - 1;
+    $display("directed resets: one RESET alone reads DISABLED from cycle %0d", base);
+
+    // A second RESET in every RESETTING cycle. Only one in the last cycle
+    // delays the completion, by one cycle.
+    for (int k = 1; k <= last; k++) begin
+      reset_run(128'h1 | (128'h1 << k), '0, 0, run);
+      expect_run($sformatf("second RESET in cycle %0d of %0d", k, last), run,
+                 k == last ? base + 1 : base, 2);
+    end
+
+    // ENABLE with the RESET in the last cycle, and in the cycle that RESET
+    // adds, is ignored. ENABLE in the first DISABLED cycle applies.
+    reset_run(128'h1 | (128'h1 << last), 128'h1 << last, 0, run);
+    expect_run("RESET and ENABLE in the last cycle", run, base + 1, 2);
+    reset_run(128'h1 | (128'h1 << last), 128'h1 << base, 0, run);
+    expect_run("ENABLE in the cycle a late RESET adds", run, base + 1, 2);
+    reset_run(128'h1 | (128'h1 << last), 128'h1 << (base + 1), 0, run);
+    if (!run.enabled) begin
+      error("ENABLE in the first DISABLED cycle after a late RESET was ignored");
+    end
+
+    // A RESET in each of 20 cycles. Each one in a last cycle holds the
+    // context, so it completes one cycle after the storm.
+    storm_end = 19;
+    reset_run((128'h1 << (storm_end + 1)) - 1, '0, 0, run);
+    expect_run("RESET in 20 cycles", run, storm_end >= last ? storm_end + 2 : base, 20);
+
+    // The same storm with work in flight past it. The work epoch moves once,
+    // while the CTX_STATE epoch wraps, and the flush waits for the work.
+    reset_run((128'h1 << (storm_end + 1)) - 1, '0, 40, run);
+    if (run.flush_at <= 40 || run.flushes != 1 || run.reset_events != 1 || run.epoch != EPOCH_W'(1)
+        || run.state_epoch != EPOCH_W'(20) || run.done_at <= run.flush_at) begin
+      error($sformatf(
+            "RESET in 20 cycles with work until cycle 40: flush in cycle %0d (%0d), DISABLED from %0d, work epoch %0d, CTX_STATE epoch %0d",
+            run.flush_at, run.flushes, run.done_at, run.epoch, run.state_epoch));
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", rng_state)) begin
       rng_state = 64'd1;
@@ -517,6 +658,7 @@ module tb_ctx;
              cov_fault, cov_accumulate, cov_reset_wins);
     $display("statistics clears meeting an increment %0d, causes cleared at completion %0d",
              cov_clear_wins, cov_cause_cleared);
+    directed_resets();
     if (cov_enable < 100 || cov_drain_done < 20 || cov_reset_done < 100 || cov_fault < 100
         || cov_accumulate < 20 || cov_reset_wins < 5 || cov_reset_disabled < 5
         || cov_clear_wins < 20 || cov_reset_again < 5 || cov_cause_cleared < 5) begin
