@@ -347,6 +347,13 @@ offset  name         type fields
 0x014   POOLS        RO   [7:0] sample pages, [23:16] egress pages
 ======= ============ ==== ========================================================
 
+``CTRL.QUIESCE`` stops the read master from taking new reads from the cycle
+in which the write that sets it takes effect. Reads taken before then stay in
+the queue and are presented as usual, as for ``AXI_LIMIT``, so with
+``ARREADY`` held low one of them can reach its AR handshake later.
+``STATUS.QUIESCED`` reads 1 from the first cycle in which ``QUIESCE`` is in
+effect and no read is outstanding, with a read counted as for ``AXI_LIMIT``.
+
 ``o_irq`` is high while any bit of ``IRQ_STATUS`` is set.
 
 Context registers
@@ -437,7 +444,11 @@ state   meaning
 ``ENABLE`` moves DISABLED to RUNNING and grants the sample reserve. ``DRAIN``
 moves RUNNING to DRAINING. The drain completes when every block whose QR was
 started has left the LLR stream. ``RESET`` moves any state to RESETTING and
-increments the epoch, so work in flight is discarded. A reset completes when
+increments the epoch, so work in flight is discarded. A ``RESET`` while
+RESETTING increments the epoch again but does not restart the reset, and one
+written in the reset's last RESETTING cycle keeps the context RESETTING for
+one more cycle. A ``CTX_CMD`` write with ``RESET`` and another command set
+acts as ``RESET`` alone. A reset completes when
 nothing of the context remains in the AXI trackers, the QR engine or the
 pipeline. At the completion of a drain or a reset the block first frees the
 context's sample and egress space and sends a sample-credit clear and an LLR

@@ -256,8 +256,9 @@ No read is taken while ``i_quiesce`` is high. ``o_quiesced`` is ``i_quiesce``
 of the same cycle with every tracker free, and the trackers are registers, so
 it follows the same count: a read whose last beat is accepted in cycle t
 holds it low up to t+1. It is the one path from an input to an output of
-``jmd_jobq``, kept because ``STATUS.QUIESCED`` must rise in the cycle in which
-``CTRL.QUIESCE`` takes effect and ``jmd_csr`` reads the flag as it is.
+``jmd_jobq``. ``jmd_csr`` gates the flag with its own ``CTRL.QUIESCE``
+register, so the path is not needed for ``STATUS.QUIESCED`` and could be
+dropped.
 
 jmd_sqrd
 --------
@@ -903,10 +904,13 @@ reset. All work in flight then carries the tag from before the reset, and
 epoch back to that tag and let the work through. For example, after a reset
 from epoch 5 with two more ``RESET`` writes while RESETTING, ``CTX_STATE``
 shows epoch 8 and the work tags carry 6. A ``RESET`` while RESETTING does not
-restart the reset, except that one in its last cycle keeps the context
-RESETTING for one more cycle. ``o_fault_cause`` is kept through the flush and cleared with the
-return to DISABLED. Commands and ``i_stat_clr`` act at the end of the cycle in
-which they are high.
+restart the reset. It raises no second flush, sample-credit clear, LLR abort
+or ``RESET_DONE``, except that one in the reset's last cycle keeps the context
+RESETTING for one more cycle.
+
+``o_fault_cause`` is kept through the flush and cleared with the return to
+DISABLED. Commands and ``i_stat_clr`` act at the end of the cycle in which
+they are high.
 
 jmd_csr
 -------
