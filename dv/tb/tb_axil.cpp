@@ -73,6 +73,7 @@ void AxiLite::start() {
 }
 
 void AxiLite::drive(Ports &p) {
+  if (passive) return;
   if (!busy_ && !ops_.empty() && !env_.in_reset()) start();
   p.s_awvalid = busy_ && aw_ && aw_delay_ == 0;
   p.s_awaddr = op_.waddr;
@@ -86,6 +87,7 @@ void AxiLite::drive(Ports &p) {
 }
 
 void AxiLite::sample(const Ports &p) {
+  if (passive) return;
   if (!p.rst_n) {
     if (busy_) env_.fail("register access " + hex(op_.write ? op_.waddr : op_.raddr) +
                          " cut by the global reset");

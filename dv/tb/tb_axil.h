@@ -33,6 +33,8 @@ class AxiLite : public Agent {
   bool jitter = true;
   // Prints every access
   bool trace = false;
+  // Leaves the ports to another driver and checks nothing while set
+  bool passive = false;
   long writes_done = 0;
   long reads_done = 0;
 

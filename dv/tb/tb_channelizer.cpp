@@ -48,7 +48,21 @@ void Channelizer::add_vector(const SampleVector &v, bool invert_first, bool forc
   beats_.push_back(second);
 }
 
+void Channelizer::force_beat(int tdest, int tuser, bool tlast) {
+  Beat b;
+  b.tdest = uint32_t(tdest);
+  b.tuser = uint32_t(tuser);
+  b.tlast = tlast;
+  for (int f = 0; f < 8; f++) b.data[f] = uint32_t(env_.rng()());
+  forced_beats_.push_back(b);
+}
+
 bool Channelizer::start_next() {
+  if (!forced_beats_.empty()) {
+    beats_.push_back(forced_beats_.front());
+    forced_beats_.pop_front();
+    return true;
+  }
   if (!forced_.empty()) {
     add_vector(forced_.front(), false, true);
     forced_.pop_front();

@@ -42,6 +42,8 @@ class Channelizer : public Agent {
   // Sends a first beat of the context with its credit and no second beat, so
   // the vector stays partial until the next beat on the stream breaks it
   void partial(int ctx) { partials_.push_back(ctx); }
+  // Sends one beat as given, without credit, at the next opportunity
+  void force_beat(int tdest, int tuser, bool tlast);
   // Puts a protocol violation in front of the context's vector number `at`
   // (counted from the first vector sent), or its next vector when at is negative
   void inject(int ctx, Violation v, int other_ctx = 0, long at = -1);
@@ -97,6 +99,7 @@ class Channelizer : public Agent {
   std::vector<std::deque<SampleVector>> queue_;
   std::vector<std::deque<Pending>> violations_;
   std::deque<SampleVector> forced_;
+  std::deque<Beat> forced_beats_;
   std::deque<int> partials_;
   std::vector<int> credits_;
   std::vector<bool> enabled_;

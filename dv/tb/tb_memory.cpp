@@ -128,7 +128,7 @@ void Memory::accept(const Ports &p) {
 
 void Memory::sample(const Ports &p) {
   if (!p.rst_n) {
-    if (!reads_.empty())
+    if (!reads_.empty() && !reset_drops_reads)
       env_.fail("global reset with " + std::to_string(reads_.size()) + " reads outstanding");
     reads_.clear();
     offered_ = false;

@@ -51,6 +51,8 @@ class Memory : public Agent {
   std::vector<bool> hold;
   // No read may be issued while set (after STATUS.QUIESCED was seen)
   bool quiesced = false;
+  // The interconnect is reset with the block, so a global reset drops the reads in flight
+  bool reset_drops_reads = false;
 
   // Statistics
   long reads = 0;
