@@ -325,10 +325,13 @@ The slave takes one write and one read at a time. A write needs both its
 address and data, in either order. Responses are always OKAY. Reads of
 unmapped addresses return 0, and writes to them or to read-only fields are
 ignored. Byte strobes are honoured only as a whole: a write with ``WSTRB``
-other than ``4'hF`` is ignored. A write is performed in the cycle after the
-later of its address and data has been accepted, or later if the previous
-write's response has not been taken yet, and takes effect from the cycle after
-that, which is the first cycle in which its ``BVALID`` is high. A read returns
+other than ``4'hF`` is ignored. Bits outside a register's fields read 0 and
+ignore writes, and write-only registers read 0. A write is performed in the
+cycle after the later of its address and data has been accepted, or, if the
+previous write's response has not been taken by then, in the cycle after that
+response is taken. It takes effect from the cycle after it is performed, which
+is the first cycle in which its ``BVALID`` is high. The address and data of
+the next write can be accepted while a response waits. A read returns
 the registers as they are in the cycle after its address has been accepted. A
 read and a write accepted in the same cycle therefore meet in one cycle, and
 the read returns the value before the write.
