@@ -321,7 +321,7 @@ o_irq           1      out
 o_active        1      out
 =============== ====== === =====================
 
-The slave takes one write and one read at a time. A write needs both its
+The slave performs one write and one read at a time. A write needs both its
 address and data, in either order. Responses are always OKAY. Reads of
 unmapped addresses return 0, and writes to them or to read-only fields are
 ignored. Byte strobes are honoured only as a whole: a write with ``WSTRB``
