@@ -16,7 +16,7 @@ std::vector<uint8_t> descriptor_bytes(uint64_t addr, int len) {
 }
 
 Estimator::Estimator(Env &env, AxiLite &regs, Memory &memory, int num_ctx)
-    : hold(num_ctx, false), env_(env), regs_(regs), memory_(memory), num_ctx_(num_ctx), ctx_(num_ctx) {
+    : hold(num_ctx, false), next_channel(num_ctx, 0), env_(env), regs_(regs), memory_(memory), num_ctx_(num_ctx), ctx_(num_ctx) {
   // Channel blocks of context c live in their own 4 GB window with bit 39 set
   for (int c = 0; c < num_ctx; c++) ctx_[c].channel_cursor = 0x8000000000ull + (uint64_t(c) << 32);
 }
@@ -31,8 +31,11 @@ void Estimator::set_ring(int ctx, uint64_t base, int size_log2) {
 uint64_t Estimator::place_channel(int ctx, const std::vector<uint8_t> &bytes) {
   Ctx &x = ctx_[ctx];
   const uint64_t size = (bytes.size() + 15) & ~uint64_t(15);
-  // Now and then start just below a 4 KB line so the fetch must be split
-  if (env_.chance(straddle_p) && size > 16) {
+  if (next_channel[ctx] != 0) {
+    x.channel_cursor = next_channel[ctx];
+    next_channel[ctx] = 0;
+  } else if (env_.chance(straddle_p) && size > 16) {
+    // Now and then start just below a 4 KB line so the fetch must be split
     uint64_t line = (x.channel_cursor | 0xFFF) + 1;
     const uint64_t back = 16 * uint64_t(env_.uniform(1, int(size / 16) - 1));
     // The cursor can already lie closer to the line than that, and starting

@@ -32,6 +32,10 @@ class Estimator : public ReadChecker {
   std::vector<bool> hold;
   // Chance that a channel block starts just below a 4 KB line, so that its fetch is split
   double straddle_p = 0.25;
+  // Address of the context's next channel block when nonzero, used once
+  std::vector<uint64_t> next_channel;
+  // Start of a 4 KB line beyond every channel block placed so far for the context
+  uint64_t fresh_line(int ctx) const { return (ctx_[ctx].channel_cursor | 0xFFF) + 1 + 0x1000; }
   // Descriptors queued but not yet doorbelled
   size_t unposted(int ctx) const { return ctx_[ctx].queue.size(); }
   // Doorbell writes posted but not yet done

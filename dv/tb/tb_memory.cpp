@@ -36,7 +36,7 @@ int Memory::outstanding(int ctx) const {
 int Memory::pick() {
   std::vector<int> ready;
   const long now = env_.cycle();
-  auto due = [&](const Read &r) { return r.ready_cycle <= now && !hold[r.ctx]; };
+  auto due = [&](const Read &r) { return r.ready_cycle <= now && !hold[r.ctx] && !(held && held(r.ctx, r.addr)); };
   for (int i = 0; i < int(reads_.size()); i++)
     if (due(reads_[i])) ready.push_back(i);
   if (ready.empty()) return -1;
@@ -53,7 +53,14 @@ int Memory::pick() {
 }
 
 void Memory::drive(Ports &p) {
-  p.m_arready = !env_.in_reset() && (arready_p >= 1.0 || env_.chance(arready_p));
+  if (stall_left_ == 0 && arready_stall_max > 0 && env_.chance(arready_stall_p)) {
+    stall_left_ = env_.uniform(1, arready_stall_max);
+    arready_stalls++;
+    arready_longest = std::max(arready_longest, long(stall_left_));
+  }
+  const bool stalled = stall_left_ > 0;
+  if (stalled) stall_left_--;
+  p.m_arready = !env_.in_reset() && !stalled && (arready_p >= 1.0 || env_.chance(arready_p));
   if (env_.in_reset()) {
     p.m_rvalid = false;
     offered_ = false;
@@ -79,6 +86,15 @@ void Memory::drive(Ports &p) {
   p.m_rresp = exokay_ ? 1 : 0;
   for (const Error &e : errors_)
     if (addr + 16 > e.addr && addr < e.addr + e.bytes) p.m_rresp = uint32_t(e.resp);
+
+  // The junk depends on the address alone, so it stays put while the beat waits
+  if (error_junk && p.m_rresp >= 2)
+    for (int w = 0; w < 4; w++) {
+      uint64_t x = (addr + uint64_t(w)) * 0x9E3779B97F4A7C15ull ^ env_.seed();
+      x ^= x >> 29;
+      x *= 0xBF58476D1CE4E5B9ull;
+      p.m_rdata[w] = uint32_t(x ^ (x >> 32));
+    }
 }
 
 void Memory::accept(const Ports &p) {
@@ -104,9 +120,10 @@ void Memory::accept(const Ports &p) {
   if (outstanding(ctx) >= limit[ctx])
     env_.fail(what + " of context " + std::to_string(ctx) + " exceeds its AXI_LIMIT of " +
               std::to_string(limit[ctx]));
-  if (error_cycle[ctx] >= 0 && env_.cycle() > error_cycle[ctx] + 16)
-    env_.fail(what + " of context " + std::to_string(ctx) + " issued after its AXI error at cycle " +
-              std::to_string(error_cycle[ctx]));
+  // A read presented before the cut-off stays presented until ARREADY, however long that takes
+  if (error_cycle[ctx] >= 0 && ar_first_ > error_cycle[ctx] + 16)
+    env_.fail(what + " of context " + std::to_string(ctx) + " presented from cycle " + std::to_string(ar_first_) +
+              ", after its AXI error at cycle " + std::to_string(error_cycle[ctx]));
 
   // A read that starts where the context's previous one ended on a 4 KB line was split
   auto it = last_end_.find(uint64_t(ctx));
@@ -148,6 +165,7 @@ void Memory::sample(const Ports &p) {
         p.m_arlen != last_ar_.m_arlen)
       env_.fail("AR fields changed while o_m_arvalid waited for o_m_arready");
   }
+  if (p.m_arvalid && !ar_pending_) ar_first_ = env_.cycle();
   ar_pending_ = p.m_arvalid && !p.m_arready;
   last_ar_ = p;
 

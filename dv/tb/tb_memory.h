@@ -42,13 +42,20 @@ class Memory : public Agent {
   bool reorder = true;
   bool interleave = true;
   double arready_p = 1.0;
+  // ARREADY held low for a stretch of 1 to arready_stall_max cycles, started with this chance per cycle
+  double arready_stall_p = 0.0;
+  int arready_stall_max = 0;
   double rgap_p = 0.0;
+  // An error beat carries junk in place of the memory contents, as AXI leaves its data undefined
+  bool error_junk = false;
   // A beat without an error answers EXOKAY instead of OKAY
   double exokay_p = 0.0;
   // AXI_LIMIT in force per context
   std::vector<int> limit;
   // A held context's reads get no data until it is released
   std::vector<bool> hold;
+  // Holds single reads by context and address when set
+  std::function<bool(int ctx, uint64_t addr)> held;
   // No read may be issued while set (after STATUS.QUIESCED was seen)
   bool quiesced = false;
 
@@ -60,6 +67,8 @@ class Memory : public Agent {
   long error_beats = 0;
   long exokay_beats = 0;
   long splits_at_4k = 0;
+  long arready_stalls = 0;
+  long arready_longest = 0;
   int max_outstanding = 0;
   std::vector<int> max_ctx_outstanding;
   std::vector<long> error_cycle;  // last error beat per context, -1 if none
@@ -97,7 +106,9 @@ class Memory : public Agent {
   int current_ = -1;  // index into reads_ of the beat on the bus
   bool offered_ = false;
   bool exokay_ = false;
+  int stall_left_ = 0;
   bool ar_pending_ = false;
+  long ar_first_ = 0;  // first cycle the read now on AR was presented
   Ports last_ar_;
   uint32_t last_rid_ = 0;
   bool last_rid_open_ = false;
