@@ -467,7 +467,10 @@ the context is DISABLED one cycle later. A ``DRAIN`` that applies still gives
 way to a fault raised in that cycle or the next one.
 
 A fault moves RUNNING or DRAINING to FAULTED, sets the cause in ``FAULT`` and
-sets ``EVENT.FAULT``. Only that context stops. Its issue stops at once, even
+sets ``EVENT.FAULT``. An error of a context in another state does not fault
+it. While FAULTED it adds its cause to ``FAULT`` without setting
+``EVENT.FAULT`` again, and while RESETTING or DISABLED it changes neither.
+Only the faulted context stops. Its issue stops at once, even
 inside a group. LLR words that were already packed still leave as credits
 allow, so the context's stream can end inside a block without ``TLAST``. The
 LLR abort at the completion of its reset closes that block.
@@ -554,7 +557,8 @@ Egress space
 
 The egress memory holds 1024 words of 256 bits in 64 pages of 16 words.
 Each context holds ``EGR_RSV`` reserve pages, and may take shared pages up to
-its ceiling. A group takes ``ceil(L Nt 2 b / 32)`` words (``L`` vectors) and
+its ceiling (a ceiling of 0 takes none). Space returns a page at a time, once
+every word of the page has been read out. A group takes ``ceil(L Nt 2 b / 32)`` words (``L`` vectors) and
 starts on a fresh word. The minimum reserve for a mode is ``ceil(G / 16) + 1``
 pages, where ``G = Nt b`` is the words of a 16-vector group in that mode, so
 that a group can be placed at any alignment. For example, Nt 8 with 64QAM has
