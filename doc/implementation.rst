@@ -390,3 +390,15 @@ minutes and 3.8 GB. Both figures fail, and the target fails with them.
   ``jmd_chst_qh_store`` and 128 lie inside ``jmd_jobq``. A layout inserts
   hold buffers on such paths (``jmd_jobq`` routes with +0.7 ps of BC hold
   slack), but the stitched netlist has none.
+
+``make wire-share`` measures the wires of the port paths in the finished
+layouts, at the WC corner with the extracted parasitics. For every input
+port we take its worst setup path to a register and to an output port, and
+for every output port its worst path from a register. The wire delay of a
+path is the sum of its net delays, that is the arrival increments at the cell
+inputs and at the output port. The table gives for each part the wire delay
+of the worst path of each kind and the largest wire delay on the worst path
+of any port, and the full reports of those paths are in
+``wire-<part>/wire.log``. The reset input is left out, as in
+``sta-reduced``. ``SYN_LAYOUT_WORK`` names the folder that holds the
+``pnr-<part>`` folders when they belong to another build.

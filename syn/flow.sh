@@ -2,6 +2,7 @@
 # Runs one design through the OpenROAD flow with syn/config.mk.
 # usage, from the repository root:
 #   syn/flow.sh synth|sta|layout|whole WORK DESIGN LIST.f [PARAMS] [BLACKBOXES]
+#   syn/flow.sh wire WORK DESIGN LIST.f LAYOUT
 set -euo pipefail
 
 mode=$1
@@ -111,6 +112,20 @@ case $mode in
     flow finish > "$work/flow.log" 2>&1 || fail "flow failed, see $work/flow.log"
     flow run RUN_SCRIPT="$syn_dir/layout_check.tcl" RUN_LOG_NAME_STEM=check \
       > "$work/check.log" 2>&1 || fail "layout check failed, see $work/check.log"
+    ;;
+
+  # Wire delay on the port paths of the finished layout in folder LAYOUT,
+  # which is only read. The log and the flow's own files go to WORK.
+  wire)
+    layout=$params
+    rm -f "$work/wire.log"
+    [[ -n $layout && -f $layout/check.log ]] || fail "no finished layout in '$layout'"
+    results=$(cd "$layout" && pwd)/results/asap7/$design/base
+    for file in 6_final.odb 6_final.sdc 6_final.spef; do
+      [[ -f $results/$file ]] || fail "$results/$file missing"
+    done
+    flow run RUN_SCRIPT="$syn_dir/wire_share.tcl" RUN_LOG_NAME_STEM=wire RESULTS_DIR="$results" \
+      > "$work/wire.log" 2>&1 || fail "wire share failed, see $work/wire.log"
     ;;
 
   *)

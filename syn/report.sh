@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Prints one line per run folder from the logs of syn/flow.sh, and fails on a
 # missing log or figure, or on a figure that misses its target.
-# usage: syn/report.sh synth|layout WORK...
+# usage: syn/report.sh synth|layout|wire WORK...
 set -euo pipefail
 
 mode=$1
@@ -64,6 +64,44 @@ case $mode in
         if negative "$slack"; then status=1; fi
       done
       [[ $drc -eq 0 && $unrouted -eq 0 ]] || status=1
+    done
+    ;;
+
+  # Wire delay in ps of each kind of port path: on the worst path, and the
+  # most on the worst path of any port. The largest of each kind follows.
+  wire)
+    kinds=(input output through)
+    printf '%-20s' run
+    for short in in out thru; do
+      printf ' %10s %10s %10s' "${short}_paths" "${short}_worst" "${short}_most"
+    done
+    printf '\n'
+    declare -A largest largest_wire
+    for work in "$@"; do
+      log=$work/wire.log
+      [[ -f $log ]] || { echo "error: $log missing" >&2; status=1; continue; }
+      printf '%-20s' "${work##*/wire-}"
+      for kind in "${kinds[@]}"; do
+        paths=$(figure "$log" "$kind paths")
+        if [[ $paths == 0 ]]; then
+          printf ' %10s %10s %10s' 0 - -
+          continue
+        fi
+        worst=$(figure "$log" "$kind worst")
+        most=$(figure "$log" "$kind most wire")
+        for value in "${worst%% *}" "${most%% *}"; do
+          [[ $value =~ ^-?[0-9]+\.[0-9]$ ]] || { echo "error: no wire figure for $kind in $log" >&2; exit 1; }
+        done
+        printf ' %10s %10s %10s' "$paths" "${worst%% *}" "${most%% *}"
+        if [[ -z ${largest[$kind]:-} ]] || awk "BEGIN { exit !(${most%% *} > ${largest_wire[$kind]}) }"; then
+          largest[$kind]="${work##*/wire-} $most"
+          largest_wire[$kind]=${most%% *}
+        fi
+      done
+      printf '\n'
+    done
+    for kind in "${kinds[@]}"; do
+      echo "largest $kind wire: ${largest[$kind]:-none}"
     done
     ;;
 

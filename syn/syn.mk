@@ -59,8 +59,8 @@ SYN_PNR_UNITS ?= jmd_ctx jmd_csr jmd_sched jmd_soft jmd_jobq jmd_ingress \
 	jmd_rsqrt jmd_sqrd_scalar jmd_sqrd_ctrl jmd_sqrd_lane jmd_sqrd_tree jmd_sqrd_wb jmd_sqrd_load \
 	jmd_sqrd_job jmd_sqrd_tag jmd_sqrd_matrix jmd_sqrd_operand jmd_sqrd_accum jmd_sqrd_result
 
-.PHONY: synth synth-report test-ports syn-stage pnr pnr-report synth-reduced stitch-reduced sta-reduced \
-	gate-reset gate-reset-top gate-smoke
+.PHONY: synth synth-report test-ports syn-stage pnr pnr-report wire-share synth-reduced stitch-reduced \
+	sta-reduced gate-reset gate-reset-top gate-smoke
 
 # Full build: every unit, the level stage and the glue, then the table
 # The report waits for every unit, so it runs after them rather than beside them
@@ -100,6 +100,22 @@ pnr-report: FORCE
 
 $(SYN_UNITS:%=pnr-%) $(SYN_PARTS:%=pnr-%): pnr-%: FORCE
 	syn/flow.sh layout $(SYN_WORK)/pnr-$* $* rtl/jmd_reduced.f "$(SYN_PARAMS_reduced_$*)"
+
+# Wire delay on the worst port paths of each finished layout, at WC
+# SYN_LAYOUT_WORK is the folder that holds the pnr-<part> folders. They are
+# only read, so the layouts of another build can be measured from this one.
+# Each run loads a whole layout, so they go SYN_JOBS at a time.
+SYN_LAYOUT_WORK ?= $(SYN_WORK)
+
+wire-share: FORCE
+	status=0; \
+	$(MAKE) --no-print-directory -k JOBS=$(SYN_JOBS) $(SYN_PNR_UNITS:%=wire-share-%) || status=1; \
+	syn/report.sh wire $(SYN_PNR_UNITS:%=$(SYN_WORK)/wire-%) || status=1; \
+	exit $$status
+
+$(SYN_PNR_UNITS:%=wire-share-%): wire-share-%: FORCE
+	syn/flow.sh wire $(SYN_WORK)/wire-$* $(or $(SYN_MODULE_$*),$*) rtl/jmd_reduced.f \
+		$(SYN_LAYOUT_WORK)/pnr-$*
 
 $(SYN_UNITS:%=synth-reduced-%) $(SYN_PARTS:%=synth-reduced-%): synth-reduced-%: FORCE
 	syn/flow.sh synth $(SYN_WORK)/reduced-$* $* rtl/jmd_reduced.f "$(SYN_PARAMS_reduced_$*)"
