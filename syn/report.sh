@@ -71,18 +71,21 @@ case $mode in
   # most on the worst path of any port. The largest of each kind follows.
   wire)
     kinds=(input output through)
+    declare -A label=([input]="input to register" [output]="register to output" [through]="input to output")
     printf '%-20s' run
     for short in in out thru; do
       printf ' %10s %10s %10s' "${short}_paths" "${short}_worst" "${short}_most"
     done
     printf '\n'
     declare -A largest largest_wire
+    measured=()
     for work in "$@"; do
       log=$work/wire.log
       [[ -f $log ]] || { echo "error: $log missing" >&2; status=1; continue; }
       printf '%-20s' "${work##*/wire-}"
       for kind in "${kinds[@]}"; do
         paths=$(figure "$log" "$kind paths")
+        [[ $paths =~ ^[0-9]+$ ]] || { echo "error: no $kind path count in $log" >&2; exit 1; }
         if [[ $paths == 0 ]]; then
           printf ' %10s %10s %10s' 0 - -
           continue
@@ -99,9 +102,11 @@ case $mode in
         fi
       done
       printf '\n'
+      measured+=("${work##*/wire-}")
     done
+    echo "parts measured: ${#measured[@]} of $#, ${measured[*]:-none}"
     for kind in "${kinds[@]}"; do
-      echo "largest $kind wire: ${largest[$kind]:-none}"
+      echo "largest ${label[$kind]} wire: ${largest[$kind]:-none}"
     done
     ;;
 

@@ -105,12 +105,14 @@ $(SYN_UNITS:%=pnr-%) $(SYN_PARTS:%=pnr-%): pnr-%: FORCE
 # SYN_LAYOUT_WORK is the folder that holds the pnr-<part> folders. They are
 # only read, so the layouts of another build can be measured from this one.
 # Each run loads a whole layout, so they go SYN_JOBS at a time.
+# SYN_WIRE_PARTS can name fewer parts while layouts are missing.
 SYN_LAYOUT_WORK ?= $(SYN_WORK)
+SYN_WIRE_PARTS ?= $(SYN_PNR_UNITS)
 
 wire-share: FORCE
 	status=0; \
-	$(MAKE) --no-print-directory -k JOBS=$(SYN_JOBS) $(SYN_PNR_UNITS:%=wire-share-%) || status=1; \
-	syn/report.sh wire $(SYN_PNR_UNITS:%=$(SYN_WORK)/wire-%) || status=1; \
+	$(MAKE) --no-print-directory -k JOBS=$(SYN_JOBS) $(SYN_WIRE_PARTS:%=wire-share-%) || status=1; \
+	syn/report.sh wire $(SYN_WIRE_PARTS:%=$(SYN_WORK)/wire-%) || status=1; \
 	exit $$status
 
 $(SYN_PNR_UNITS:%=wire-share-%): wire-share-%: FORCE
