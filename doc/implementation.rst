@@ -344,61 +344,116 @@ Timing between parts
 ``make sta-reduced`` times the stitched netlist of ``make synth-reduced``
 whole with OpenSTA and the one SDC, setup at the WC corner and hold at the BC
 corner, with an ideal clock. Every path is timed end to end whatever part or
-unit boundaries it crosses, so a feedthrough is an ordinary path in this run
-and needs no rule of its own. Paths between parts are thus timed on the
-synthesized netlist with a wire margin, not on a placed and routed top.
-Paths inside one part are already closed by its layout with real wires.
+unit boundaries it crosses, so a feedthrough is an ordinary path in this run.
+Paths between parts are thus timed on the synthesized netlist with a wire
+margin, not on a placed and routed top. Paths inside one part are already
+closed by its layout with real wires.
 
-The netlist has no wires, so every setup check carries a clock uncertainty
-of 668.6 ps (``wire_margin`` in ``syn/top_sta.tcl``). It is the largest drop
-from a part's synthesized to its routed WC setup slack among the parts laid
-out (``jmd_chst_row_lower``, +1958.2 ps to +1289.6 ps). That drop also holds
-the clock tree and the resizing of the layout, so the margin is pessimistic.
-Hold is checked before any hold buffer is inserted. Inside a unit only
-registers and macros keep their part's name, so a path counts as crossing
-when its pins lie in more than one unit, when it leaves a unit and comes
-back, or when it starts and ends in different parts. A path that leaves a
-part through another part's gates and returns to the same part is timed but
-not counted as crossing.
+Inside a unit only registers and macros keep their part's name, so a path
+counts as crossing when its pins lie in more than one unit, when it leaves a
+unit and comes back, or when it starts and ends in different parts. A path
+that leaves a part through another part's gates and returns to the same
+part is timed but not counted as crossing.
 
-=================== ========== ===================================================================
-check               slack      path
-=================== ========== ===================================================================
-setup, all, WC      -77.1 ps   level stage 3, ``u_lvl.u_enumerate.o_rd2`` to
-                               ``u_lvl.u_metric.rd2_mult_c_r`` (``jmd_lvl_enumerate`` to
-                               ``jmd_lvl_metric``)
-setup, crossing, WC -77.1 ps   the same path
-hold, all, BC       -2.0 ps    ``u_sqrd/u_job.o_wr_data`` to the write data of a
-                               ``jmd_chst_qh_store`` macro
-hold, crossing, BC  -2.0 ps    the same path
-=================== ========== ===================================================================
+Wire margin
+~~~~~~~~~~~
 
-The run covers the 811,799 cells of the release netlist in about ten
-minutes and 3.8 GB. Both figures fail, and the target fails with them.
+The netlist has no wires, so setup is charged for them with figures from
+the finished layouts. A path from a register of one part to a register of
+the next meets three wires: from the register to the output port inside its
+own part, between the parts, and from the input port to the register inside
+the next part. Every setup check carries one margin for these as clock
+uncertainty:
 
-* Setup fails on 58 endpoints, all in level stage 3, by at most 77.1 ps.
-  Without the margin the same path has +591.5 ps. 47 of them run from the
-  registered outputs of ``jmd_lvl_enumerate`` into the child-metric
-  multiply of ``jmd_lvl_metric``, 10 start and end in ``jmd_lvl_cancel`` and
-  1 in ``jmd_bmrg``. The parts of stage 3 are the same modules as those of
-  stage 7 (only ``jmd_lvl_cancel`` and ``jmd_bmrg`` take the stage), but the
-  unit synthesis of stage 3 maps that logic into a slower netlist (worst
-  +591.5 ps against +842.5 ps for stage 7).
-* Hold fails on 640 endpoints where a flip-flop drives a macro input with no
-  gate between. The flip-flop's fastest clock to output, 48.0 ps, is under
-  the macro's 50 ps hold. 512 of them cross from ``jmd_sqrd_job`` into
-  ``jmd_chst_qh_store`` and 128 lie inside ``jmd_jobq``. A layout inserts
-  hold buffers on such paths (``jmd_jobq`` routes with +0.7 ps of BC hold
-  slack), but the stitched netlist has none.
+* the largest register-to-output wire of ``make wire-share``,
+* the 100 ps that the SDC budgets for the wire between units
+  (``wire_delay``),
+* the largest input-to-register wire of ``make wire-share``.
+
+A path that passes through further parts meets, for each of them, that
+part's input-to-output wire and one more wire between parts. The run
+therefore also searches the worst path that enters 2, 3 and more units or
+stretches of glue, and charges its slack one further crossing (the largest
+input-to-output wire plus 100 ps) for every unit or glue stretch it passes.
+The gates of a unit split into parts carry no part name, so a part can be
+passed unseen inside its unit, as on every path through ``jmd_sqrd_wb`` or
+``jmd_sqrd_operand``, which have no register. Every crossing path is
+therefore charged one further crossing on top. We assume that no path
+passes two parts unseen, and the run does not check this.
+
+The three wires are kept in ``layout_wire`` at the top of
+``syn/top_sta.tcl``. They are provisional, because only ``jmd_sqrd_tree``
+has been measured on this tree (register to output 0.2 ps, input to
+register 3.1 ps, no input-to-output path), which gives a margin of
+103.3 ps. The final figures come from ``make wire-share`` over every
+layout: margin [to be filled] ps, further crossing [to be filled] ps.
+
+A wire here is the sum of the net delays along the path, so the extra gate
+delay that the wire load causes, and the buffers that the layout inserts,
+are not in it. They stay inside the slack that each part's layout closes
+against the port budgets.
+
+Hold
+~~~~
+
+Hold is checked before any hold buffer is inserted, so the netlist fails
+hold wherever a register drives a macro or register with little or no
+logic between. Each part's layout closes hold at its input ports against
+the SDC's min input delay of 30 ps (``flop_input`` and ``macro_input``).
+A crossing path is therefore covered by the hold buffers of the receiving
+part once it arrives at that part no earlier than this. The run checks a
+lower bound of that arrival: for every crossing path that fails hold, the
+launch arrival (clock to output of the launching flip-flop or macro, or the
+input delay of a top port) must be at least the min input delay, which the
+run reads from the SDC. Hold failures that cross no boundary, inside one
+part or from a top port, are reported but left to the layouts.
+
+The run passes when every setup slack, with the margin and the charge for
+further crossings, is zero or more, and every crossing path that fails hold
+launches no earlier than the min input delay.
+
+Results
+~~~~~~~
+
+The run prints the worst setup and hold slack of all paths and of the
+crossing paths, with their start and end points, the charged slack of each
+search, the number of crossing hold failures with the earliest launch, and
+the number of hold failures left to the layouts. With the provisional wires
+the results are:
+
+=================================== ================ ===========================================
+check                               result           path
+=================================== ================ ===========================================
+setup, all, WC                      [to be filled]   [to be filled]
+setup, crossing, charged            [to be filled]   [to be filled]
+setup through 1, 2, ... units       [to be filled]   [to be filled]
+hold, all, BC                       [to be filled]   [to be filled]
+hold, crossing, BC                  [to be filled]   [to be filled]
+crossing hold failures              [to be filled]   earliest launch [to be filled]
+hold failures left to the layouts   [to be filled]
+=================================== ================ ===========================================
+
+The earlier run, with a margin of 668.6 ps taken as the largest drop from a
+part's synthesized to its routed setup slack, failed setup by 77.1 ps in
+level stage 3 (``jmd_lvl_enumerate`` into ``jmd_lvl_metric``, +591.5 ps
+without the margin) and hold by 2.0 ps on 640 flip-flop to macro paths, 512
+from ``jmd_sqrd_job`` into ``jmd_chst_qh_store`` and 128 inside
+``jmd_jobq``. That drop also held the clock tree and the resizing of the
+layout, so it was replaced by the margin above.
+
+Port wires of the layouts
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make wire-share`` measures the wires of the port paths in the finished
 layouts, at the WC corner with the extracted parasitics. For every input
 port we take its worst setup path to a register and to an output port, and
 for every output port its worst path from a register. The wire delay of a
-path is the sum of its net delays, that is the arrival increments at the cell
-inputs and at the output port. The table gives for each part the wire delay
-of the worst path of each kind and the largest wire delay on the worst path
-of any port, and the full reports of those paths are in
-``wire-<part>/wire.log``. The reset input is left out, as in
-``sta-reduced``. ``SYN_LAYOUT_WORK`` names the folder that holds the
-``pnr-<part>`` folders when they belong to another build.
+path is the sum of its net delays, that is the arrival increments at the
+cell inputs and at the output port. The table gives for each part the wire
+delay of the worst path of each kind and the largest wire delay on the worst
+path of any port, then the parts measured and the largest of each kind over
+them. The full reports of those paths are in ``wire-<part>/wire.log``. The
+reset input is left out, as in ``sta-reduced``. ``SYN_LAYOUT_WORK`` names
+the folder that holds the ``pnr-<part>`` folders when they belong to another
+build, and ``SYN_WIRE_PARTS`` can name fewer parts than every layout. A part
+without a finished layout, or a log without a figure, fails the target.

@@ -62,8 +62,8 @@ timing() {
     || fail "OpenSTA failed, see $work/sta.log"
 }
 
-# Both corners on a stitched netlist, WORK/DESIGN.v. The run fails unless
-# every result line is there with a slack of zero or more.
+# Both corners on a stitched netlist, WORK/DESIGN.v. syn/top_sta.tcl gives
+# the verdict, and the run also fails on a missing or unreadable result line.
 whole_timing() {
   local wc_libs bc_libs lib check line slack status=0
   local whole_netlist=$work/$design.v log=$work/top_sta.log
@@ -78,19 +78,21 @@ whole_timing() {
     JMD_SDC=$syn_dir/constraint.sdc \
     sta -no_init -no_splash -exit "$syn_dir/top_sta.tcl" > "$log" 2>&1 \
     || fail "OpenSTA failed, see $log"
-  for check in "setup all" "setup crossing" "hold all" "hold crossing"; do
+  for check in "wire margin" "further crossing" "hold budget" "setup all" "setup crossing" \
+    "hold all" "hold crossing"; do
     line=$(grep -m 1 "^$check: " "$log") || { echo "error: no $check line in $log" >&2; status=1; continue; }
     echo "$line"
     slack=${line#"$check: "}
     slack=${slack%% *}
     if [[ ! $slack =~ ^-?[0-9]+\.[0-9]+$ ]]; then
-      echo "error: no slack in the $check line" >&2
-      status=1
-    elif [[ $slack == -* ]]; then
-      echo "error: $check slack is negative" >&2
+      echo "error: no figure in the $check line" >&2
       status=1
     fi
   done
+  grep -E "^(setup (crossing|through [0-9]+) charged|hold crossing failures|hold earliest launch|hold failures left to the layouts): " "$log" || true
+  line=$(grep -m 1 "^result: " "$log") || { echo "error: no result line in $log" >&2; status=1; }
+  echo "$line"
+  [[ $line == "result: pass" ]] || status=1
   [[ $status == 0 ]] || fail "timing not met or not complete, see $log"
 }
 

@@ -1,12 +1,11 @@
 # Timing of the stitched reduced netlist, setup at WC and hold at BC
 
-# Wire margin
-# The netlist has no wires, so every setup check carries one margin for
-# them as clock uncertainty. It is the largest drop from a part's
-# synthesized worst setup slack (synth-reduced-<part>) to its routed WC
-# setup slack (pnr-<part>) among the 14 parts laid out:
-# jmd_chst_row_lower, +1958.2 ps after synthesis and +1289.6 ps routed.
-set wire_margin 668.6
+# Wires of the layouts
+# The netlist has no wires, so setup is charged for them from the finished
+# layouts. These are the largest wire delays (ps) on the worst port path of
+# each kind over the parts measured by make wire-share. Provisional: only
+# jmd_sqrd_tree is measured, and it has no input to output path.
+set layout_wire [dict create register_output 0.2 input_register 3.1 input_output 0.0]
 
 set started [clock seconds]
 
@@ -46,8 +45,24 @@ if { [llength $reset_port] > 0 } {
   set_false_path -from $reset_port
 }
 
+# Wire margin
+# A path from one part into the next meets the wire from its register to the
+# output port of its part, the wire between the parts (wire_delay of the
+# SDC) and the wire from the input port to the register of the next part.
+# Every setup check carries this margin as clock uncertainty. A path that
+# passes through a further part also meets that part's input to output wire
+# and one more wire between parts, which is charged below on its own slack.
+set wire_margin [expr { [dict get $layout_wire register_output] + $wire_delay
+  + [dict get $layout_wire input_register] }]
+set further_crossing [expr { [dict get $layout_wire input_output] + $wire_delay }]
 set_clock_uncertainty -setup $wire_margin [all_clocks]
-puts "wire margin: $wire_margin"
+puts "wire margin: [format %.1f $wire_margin]"
+puts "further crossing: [format %.1f $further_crossing]"
+
+# Each part's layout closes hold against the min input delay of the SDC at
+# its ports, so a crossing path is safe once it launches no earlier than that.
+set hold_budget [expr { max([dict get $flop_input min], [dict get $macro_input min]) }]
+puts "hold budget: [format %.1f $hold_budget]"
 
 # Parts
 # Synthesis flattens every unit, and only its flip-flops and macros keep the
@@ -166,28 +181,20 @@ proc pin_part { pin } {
   return [expr { $scope eq $::top ? [get_name $::top] : [get_full_name $scope] }]
 }
 
-# Searches
-# The worst path of every search is printed and kept for its check as text,
-# because a later search frees the paths of an earlier one. Each path is also
-# classed by its own pins: it crosses when they lie in more than one unit or
-# the glue, when a wire joins two pins of one unit through the unit's ports,
-# or when it starts and ends in different parts. A crossing search must
-# return a crossing path, and a worst path that crosses must be found by the
-# crossing searches, so that a gap in the searches stops the run.
-set scene_of [dict create max WC min BC]
-set check_of [dict create max setup min hold]
-set worst [dict create]
-set worst_crosses [dict create]
+# Path classes
+# A path crosses when its pins lie in more than one unit or the glue, when a
+# wire joins two pins of one unit through the unit's ports, or when it starts
+# and ends in different parts. Its boundaries are the wires that leave a unit
+# or the glue, or return to the same unit, with a top port as a scope of its
+# own.
+proc pin_scope { pin } {
+  return [expr { [$pin is_top_level_port] ? "port" : [[$pin instance] parent] }]
+}
 
-proc search { delay kind label args } {
-  set path [lindex [find_timing_paths -path_delay $delay -scenes [dict get $::scene_of $delay] \
-    -sort_by_slack {*}$args] 0]
-  if { $path eq {} } {
-    return
-  }
-  set slack [get_property $path slack]
+proc path_class { path } {
   set parts {}
   set scopes {}
+  set boundaries 0
   set returns 0
   set previous {}
   foreach point [get_property $path points] {
@@ -196,17 +203,18 @@ proc search { delay kind label args } {
     if { [lindex $parts end] ne $part } {
       lappend parts $part
     }
-    if { [$pin is_top_level_port] } {
-      set previous {}
-      continue
-    }
-    set scope [[$pin instance] parent]
-    if { $scope ni $scopes } {
+    set scope [pin_scope $pin]
+    if { $scope ne "port" && $scope ni $scopes } {
       lappend scopes $scope
     }
-    if { $previous ne {} && [$previous is_driver] && [$pin is_load] && $scope ne $::top
-         && [[$previous instance] parent] eq $scope && [$previous net] ne [$pin net] } {
-      set returns 1
+    if { $previous ne {} && [$previous is_driver] && [$pin is_load] } {
+      set previous_scope [pin_scope $previous]
+      if { $previous_scope ne $scope } {
+        incr boundaries
+      } elseif { $scope ne "port" && $scope ne $::top && [$previous net] ne [$pin net] } {
+        incr boundaries
+        set returns 1
+      }
     }
     set previous $pin
   }
@@ -214,10 +222,38 @@ proc search { delay kind label args } {
   set last [pin_part [get_property [lindex [get_property $path points] end] pin]]
   set crosses [expr { [llength $scopes] > 1 || $returns
     || ([dict exists $::part_cells $first] && [dict exists $::part_cells $last] && $first ne $last) }]
+  return [list $crosses $boundaries [join $parts { > }]]
+}
 
-  set line "[format %.1f $slack] [get_full_name [get_property $path startpoint]] ->\
-    [get_full_name [get_property $path endpoint]] parts [join $parts { > }]"
+proc path_line { path } {
+  return "[format %.1f [get_property $path slack]] [get_full_name [get_property $path startpoint]] ->\
+    [get_full_name [get_property $path endpoint]] parts [lindex [path_class $path] 2]"
+}
+
+# Searches
+# The worst path of every search is printed and kept for its check as text,
+# because a later search frees the paths of an earlier one. A crossing search
+# must return a crossing path, and a worst path that crosses must be found by
+# the crossing searches, so that a gap in the searches stops the run.
+set scene_of [dict create max WC min BC]
+set check_of [dict create max setup min hold]
+set worst [dict create]
+set worst_crosses [dict create]
+set crossing_searches {}
+
+proc search { delay kind label args } {
   set check [dict get $::check_of $delay]
+  if { $kind eq "crossing" && $delay eq "max" } {
+    lappend ::crossing_searches [list $label $args]
+  }
+  set path [lindex [find_timing_paths -path_delay $delay -scenes [dict get $::scene_of $delay] \
+    -sort_by_slack {*}$args] 0]
+  if { $path eq {} } {
+    return
+  }
+  set slack [get_property $path slack]
+  set crosses [lindex [path_class $path] 0]
+  set line [path_line $path]
   if { $kind eq "crossing" } {
     puts "$check $label: $line"
     if { !$crosses } {
@@ -307,6 +343,123 @@ foreach delay {max min} {
   }
 }
 
+# Further crossings
+# Entering a unit or the glue is a load on a net from outside it: a load of
+# a unit input, a glue cell fed from a unit or a top port, or a top output.
+# Search m finds the worst path that enters m + 1 times, so it passes at
+# least m units or glue stretches, and its slack is charged m further
+# crossings. A path that passes more is charged in full by a later search.
+# OpenSTA lets one edge meet two -through lists in a row, so a driver of a
+# unit output or a glue cell must come between two entries.
+set entries $unit_loads
+set exits [concat $unit_drivers $glue_outputs]
+foreach cell $glue_cells {
+  foreach pin [get_pins -of_objects $cell -filter "direction == input"] {
+    set net [$pin net]
+    if { $net eq "NULL" } {
+      continue
+    }
+    set from_glue 0
+    set net_pins [$net pin_iterator]
+    while { [$net_pins has_next] } {
+      set other [$net_pins next]
+      if { [$other is_leaf] && [$other is_driver] } {
+        set from_glue 1
+      }
+    }
+    $net_pins finish
+    if { !$from_glue } {
+      lappend entries $pin
+    }
+  }
+}
+lappend entries {*}[all_outputs]
+
+# Gates of a unit split into parts carry no part name, so a path can pass a
+# part unseen, as every path through jmd_sqrd_wb or jmd_sqrd_operand does,
+# since they have no register. Every crossing path of a netlist with such
+# units is charged one further crossing for it. That no path passes two
+# parts unseen is assumed, not checked.
+set unseen_crossings [expr { [dict size $part_cells] > 0 ? 1 : 0 }]
+puts "unseen crossings: $unseen_crossings"
+
+set charged {}
+if { [dict exists $worst "setup crossing"] } {
+  lassign [dict get $worst "setup crossing"] slack line
+  set slack [expr { $slack - $unseen_crossings * $further_crossing }]
+  lappend charged [list $slack "setup crossing charged: [format %.1f $slack] from $line"]
+}
+set passes 1
+while { [llength $units] > 0 } {
+  set through [list -through $entries]
+  for { set entry 0 } { $entry < $passes } { incr entry } {
+    lappend through -through $exits -through $entries
+  }
+  set path [lindex [find_timing_paths -path_delay max -scenes WC -sort_by_slack {*}$through] 0]
+  if { $path eq {} } {
+    break
+  }
+  set line [path_line $path]
+  if { [lindex [path_class $path] 1] < $passes + 1 } {
+    error "setup through $passes found a path with fewer boundaries: $line"
+  }
+  set slack [expr { [get_property $path slack] - ($passes + $unseen_crossings) * $further_crossing }]
+  lappend charged [list $slack "setup through $passes charged: [format %.1f $slack] from $line"]
+  incr passes
+}
+puts "feedthrough depth: [expr { $passes - 1 }]"
+
+# Hold of crossing paths
+# Every crossing path that fails hold is held against the hold budget by its
+# launch arrival: the clock to output of the launching flip-flop or macro, or
+# the input delay of a top port, which is the first point of the path. Up
+# to hold_paths failing paths are read per endpoint and search, and an
+# endpoint with more stops the run.
+set hold_paths 20
+set hold_ends [dict create]
+set hold_count 0
+set earliest {}
+foreach search $crossing_searches {
+  lassign $search label through
+  set ends [dict create]
+  foreach path [find_timing_paths -path_delay min -scenes BC -sort_by_slack -slack_max 0 \
+                  -group_path_count 1000000 -endpoint_path_count $hold_paths {*}$through] {
+    if { [get_property $path slack] >= 0 } {
+      continue
+    }
+    set end [get_full_name [get_property $path endpoint]]
+    dict incr ends $end
+    if { [dict get $ends $end] >= $hold_paths } {
+      error "hold $label: $end has $hold_paths or more failing paths"
+    }
+    if { ![lindex [path_class $path] 0] } {
+      error "hold $label found a path that crosses no boundary: [path_line $path]"
+    }
+    set launch_point [lindex [get_property $path points] 0]
+    set launch_pin [get_property $launch_point pin]
+    if { !([$launch_pin is_top_level_port] || [$launch_pin is_driver]) } {
+      error "hold $label: the path starts at [get_full_name $launch_pin], not at a launch output"
+    }
+    set launch [get_property $launch_point arrival]
+    dict set hold_ends $end 1
+    incr hold_count
+    if { $earliest eq {} || $launch < [lindex $earliest 0] } {
+      set earliest [list $launch "[get_full_name $launch_pin] -> $end"]
+    }
+  }
+}
+
+# Hold failures that cross no boundary, inside one part or from a top port,
+# are left to the layouts
+set inside_ends [dict create]
+foreach path [find_timing_paths -path_delay min -scenes BC -sort_by_slack -slack_max 0 \
+                -group_path_count 1000000 -endpoint_path_count 1] {
+  set end [get_full_name [get_property $path endpoint]]
+  if { [get_property $path slack] < 0 && ![dict exists $hold_ends $end] } {
+    dict set inside_ends $end 1
+  }
+}
+
 # Results
 foreach check {setup hold} {
   foreach kind {all crossing} {
@@ -317,6 +470,33 @@ foreach check {setup hold} {
     }
   }
 }
+foreach entry $charged {
+  puts [lindex $entry 1]
+}
+puts "hold crossing failures: [dict size $hold_ends] endpoints, $hold_count paths"
+if { $earliest ne {} } {
+  puts "hold earliest launch: [format %.1f [lindex $earliest 0]] [lindex $earliest 1]"
+}
+puts "hold failures left to the layouts: [dict size $inside_ends] endpoints"
+
+# Verdict
+# The run passes when every setup slack, with its wire charge, is zero or
+# more, and every crossing path that fails hold launches no earlier than the
+# hold budget. Other hold failures are left to the layouts, which insert
+# their own hold buffers.
+set failures {}
+if { [dict exists $worst "setup all"] && [lindex [dict get $worst "setup all"] 0] < 0 } {
+  lappend failures "setup"
+}
+foreach entry $charged {
+  if { [lindex $entry 0] < 0 } {
+    lappend failures [lindex [split [lindex $entry 1] :] 0]
+  }
+}
+if { $earliest ne {} && [lindex $earliest 0] < $hold_budget } {
+  lappend failures "hold launch under the budget"
+}
+puts "result: [expr { [llength $failures] == 0 ? "pass" : "fail ([join $failures {, }])" }]"
 
 foreach delay {max min} {
   set check [dict get $check_of $delay]

@@ -94,6 +94,7 @@ and takes longer (not measured). Other targets:
 | `make gate-reset` | reduced netlists of four units started from X in Icarus, control outputs known in reset |
 | `make synth-reduced` | reduced build synthesized by units and stitched into one netlist |
 | `make sta-reduced` | the stitched reduced netlist timed whole, setup at WC and hold at BC |
+| `make wire-share` | wire delay on the worst port paths of the finished layouts, at WC |
 | `make test-ports` | `syn/ports.py` on hand-written timing logs (part of `make test`) |
 | `make gate-reset-top`, `make gate-smoke` | the stitched netlist from X in Icarus, and the smoke test of the C++ harness on it |
 | `make measure-soak`, `make measure-release` | long soak runs over several seeds, and the ring index wrap test |
@@ -141,7 +142,7 @@ vector completions), the test says so in its output.
 | deliberate one-line RTL faults of `dv/mutants/mutants.tsv` | 30 rows, each killed or shown equivalent, at most two waived | 30 rows: 26 killed (9 by an RTL assertion, 17 by a testbench check), M24 and M28 equivalent, M18 and M30 waived | `mutants` |
 | synthesis of the full build, every unit alone, slow corner, 400 MHz (see Implementation) | no negative setup slack, and every connection between units, chained through any feedthrough, fits the period | worst unit +467.2 ps (`jmd_sqrd`), 147 connections of which 31 chained through a feedthrough, none failing, worst +810.6 ps | `synth` |
 | layout of the reduced build part by part, 400 MHz, WC and BC (see Implementation) | every part: every net routed, no DRC, no negative setup or hold slack | 20 of 37 parts laid out, every one passing, worst WC setup +339.5 ps (`jmd_bmrg`) and BC hold +0.7 ps (`jmd_jobq`). 17 parts not laid out on this tree (see known issues) | `pnr` |
-| whole-netlist timing of the stitched reduced netlist, setup at WC and hold at BC, ideal clock, a wire margin of 668.6 ps from the part layouts (see Implementation) | no negative setup or hold slack | setup -77.1 ps (level stage 3, `jmd_lvl_enumerate` to `jmd_lvl_metric`, +591.5 ps without the margin), hold -2.0 ps (`jmd_sqrd_job` into a `jmd_chst_qh_store` macro, before hold buffers) | `sta-reduced` |
+| whole-netlist timing of the stitched reduced netlist, setup at WC and hold at BC, ideal clock, a wire margin from the port wires of the part layouts (see Implementation) | no negative setup or hold slack | not yet run with the margin from the port wires. With the earlier margin of 668.6 ps: setup -77.1 ps (level stage 3, `jmd_lvl_enumerate` to `jmd_lvl_metric`, +591.5 ps without the margin), hold -2.0 ps (`jmd_sqrd_job` into a `jmd_chst_qh_store` macro, before hold buffers) | `sta-reduced` |
 | gate level, reduced netlist synthesized by units and stitched (see Implementation) | one top-level test passes, control outputs known from X | the four units that drive control outputs pass from X alone (`gate-reset`). The whole netlist was not run on this tree | `gate-reset`, `gate-smoke`, `gate-reset-top` |
 
 The scheduler's own testbench gives the same targets with behavioural
@@ -189,17 +190,16 @@ feature, with its reason.
   and the next eligibility sample counts a reservation in flight for another
   context as 16 words a page, more than it may take. When egress space is
   short this can delay an issue by a frame. That cost was not measured.
-- `make sta-reduced` fails. With the wire margin of 668.6 ps, 58 setup
-  endpoints in level stage 3 miss by up to 77.1 ps (from `jmd_lvl_enumerate`
-  into the child-metric multiply of `jmd_lvl_metric`, and inside
-  `jmd_lvl_cancel` and `jmd_bmrg`). The margin is the largest drop from
-  synthesized to routed slack of a laid-out part, which also holds clock tree
-  and resizing effects. A margin from the wire delay of the layouts' port
-  paths would be smaller, but it is not measured by any target of this tree.
-  The margin is one clock uncertainty on every setup check, so each setup
-  slack moves by the same amount when it changes. Hold misses by 2.0 ps on 640 flip-flop to
-  macro paths of the netlist, which has no hold buffers yet. No RTL was
-  changed for either.
+- `make sta-reduced` now charges setup a margin built from the port wires
+  of the layouts (`make wire-share`), and judges crossing hold failures by
+  their launch arrival against the SDC's min input delay (see
+  Implementation). Only `jmd_sqrd_tree` has been measured by `make
+  wire-share`, so the wire figures in `syn/top_sta.tcl` are provisional, and
+  the target has not been run on the stitched netlist with them. The earlier
+  run, with a margin of 668.6 ps from the largest drop from synthesized to
+  routed slack, failed setup on 58 endpoints in level stage 3 by up to
+  77.1 ps and hold by 2.0 ps on 640 flip-flop to macro paths of the netlist,
+  which has no hold buffers. No RTL was changed for either.
 - `make pnr` is incomplete, so the release check of the layout is not met,
   and there is no release tag. 20 of the 37 parts are laid out and pass
   (see Implementation). The other 17 have no layout on this tree, among them
