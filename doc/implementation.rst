@@ -377,9 +377,11 @@ stretches of glue, and charges its slack one further crossing (the largest
 input-to-output wire plus 100 ps) for every unit or glue stretch it passes.
 The gates of a unit split into parts carry no part name, so a part can be
 passed unseen inside its unit, as on every path through ``jmd_sqrd_wb`` or
-``jmd_sqrd_operand``, which have no register. Every crossing path is
-therefore charged one further crossing on top. We assume that no path
-passes two parts unseen, and the run does not check this.
+``jmd_sqrd_operand``, which have no register. A path that leaves a part
+through another part's gates and returns is not even seen to cross. Every
+path is therefore charged one further crossing on top, and the searches
+through units charge theirs in addition. We assume that no path passes two
+parts unseen, and the run does not check this.
 
 The three wires are kept in ``layout_wire`` at the top of
 ``syn/top_sta.tcl``. They are provisional, because only ``jmd_sqrd_tree``

@@ -89,7 +89,7 @@ whole_timing() {
       status=1
     fi
   done
-  grep -E "^(setup (crossing|through [0-9]+) charged|hold crossing failures|hold earliest launch|hold failures left to the layouts): " "$log" || true
+  grep -E "^(setup (all|crossing|through [0-9]+) charged|hold crossing failures|hold earliest launch|hold failures left to the layouts): " "$log" || true
   line=$(grep -m 1 "^result: " "$log") || { echo "error: no result line in $log" >&2; status=1; }
   echo "$line"
   [[ $line == "result: pass" ]] || status=1

@@ -377,17 +377,20 @@ lappend entries {*}[all_outputs]
 
 # Gates of a unit split into parts carry no part name, so a path can pass a
 # part unseen, as every path through jmd_sqrd_wb or jmd_sqrd_operand does,
-# since they have no register. Every crossing path of a netlist with such
-# units is charged one further crossing for it. That no path passes two
-# parts unseen is assumed, not checked.
+# since they have no register. A path that leaves a part through another
+# part's gates and returns is not even seen to cross. So every path of a
+# netlist with such units is charged one further crossing. That no path
+# passes two parts unseen is assumed, not checked.
 set unseen_crossings [expr { [dict size $part_cells] > 0 ? 1 : 0 }]
 puts "unseen crossings: $unseen_crossings"
 
 set charged {}
-if { [dict exists $worst "setup crossing"] } {
-  lassign [dict get $worst "setup crossing"] slack line
-  set slack [expr { $slack - $unseen_crossings * $further_crossing }]
-  lappend charged [list $slack "setup crossing charged: [format %.1f $slack] from $line"]
+foreach kind {all crossing} {
+  if { [dict exists $worst "setup $kind"] } {
+    lassign [dict get $worst "setup $kind"] slack line
+    set slack [expr { $slack - $unseen_crossings * $further_crossing }]
+    lappend charged [list $slack "setup $kind charged: [format %.1f $slack] from $line"]
+  }
 }
 set passes 1
 while { [llength $units] > 0 } {
@@ -485,9 +488,6 @@ puts "hold failures left to the layouts: [dict size $inside_ends] endpoints"
 # hold budget. Other hold failures are left to the layouts, which insert
 # their own hold buffers.
 set failures {}
-if { [dict exists $worst "setup all"] && [lindex [dict get $worst "setup all"] 0] < 0 } {
-  lappend failures "setup"
-}
 foreach entry $charged {
   if { [lindex $entry 0] < 0 } {
     lappend failures [lindex [split [lindex $entry 1] :] 0]
