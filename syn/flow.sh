@@ -84,10 +84,17 @@ whole_timing() {
     echo "$line"
     slack=${line#"$check: "}
     slack=${slack%% *}
+    # A netlist of one part has no crossing path
+    if [[ $check == *crossing && $slack == none ]]; then
+      continue
+    fi
     if [[ ! $slack =~ ^-?[0-9]+\.[0-9]+$ ]]; then
       echo "error: no figure in the $check line" >&2
       status=1
     fi
+  done
+  for check in "setup all charged" "hold crossing failures" "hold failures left to the layouts"; do
+    grep -q "^$check: " "$log" || { echo "error: no $check line in $log" >&2; status=1; }
   done
   grep -E "^(setup (all|crossing|through [0-9]+) charged|hold crossing failures|hold earliest launch|hold failures left to the layouts): " "$log" || true
   line=$(grep -m 1 "^result: " "$log") || { echo "error: no result line in $log" >&2; status=1; }
