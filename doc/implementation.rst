@@ -392,8 +392,7 @@ layout: margin [to be filled] ps, further crossing [to be filled] ps.
 
 A wire here is the sum of the net delays along the path, so the extra gate
 delay that the wire load causes, and the buffers that the layout inserts,
-are not in it. They stay inside the slack that each part's layout closes
-against the port budgets.
+are not in it, and the margin does not cover them.
 
 Hold
 ~~~~
