@@ -2,6 +2,7 @@
 # Runs one design through the OpenROAD flow with syn/config.mk.
 # usage, from the repository root:
 #   syn/flow.sh synth|sta|layout|whole WORK DESIGN LIST.f [PARAMS] [BLACKBOXES]
+#   syn/flow.sh wire WORK DESIGN LIST.f LAYOUT
 set -euo pipefail
 
 mode=$1
@@ -61,8 +62,8 @@ timing() {
     || fail "OpenSTA failed, see $work/sta.log"
 }
 
-# Both corners on a stitched netlist, WORK/DESIGN.v. The run fails unless
-# every result line is there with a slack of zero or more.
+# Both corners on a stitched netlist, WORK/DESIGN.v. syn/top_sta.tcl gives
+# the verdict, and the run also fails on a missing or unreadable result line.
 whole_timing() {
   local wc_libs bc_libs lib check line slack status=0
   local whole_netlist=$work/$design.v log=$work/top_sta.log
@@ -77,19 +78,28 @@ whole_timing() {
     JMD_SDC=$syn_dir/constraint.sdc \
     sta -no_init -no_splash -exit "$syn_dir/top_sta.tcl" > "$log" 2>&1 \
     || fail "OpenSTA failed, see $log"
-  for check in "setup all" "setup crossing" "hold all" "hold crossing"; do
+  for check in "wire margin" "further crossing" "hold budget" "setup all" "setup crossing" \
+    "hold all" "hold crossing"; do
     line=$(grep -m 1 "^$check: " "$log") || { echo "error: no $check line in $log" >&2; status=1; continue; }
     echo "$line"
     slack=${line#"$check: "}
     slack=${slack%% *}
+    # A netlist of one part has no crossing path
+    if [[ $check == *crossing && $slack == none ]]; then
+      continue
+    fi
     if [[ ! $slack =~ ^-?[0-9]+\.[0-9]+$ ]]; then
-      echo "error: no slack in the $check line" >&2
-      status=1
-    elif [[ $slack == -* ]]; then
-      echo "error: $check slack is negative" >&2
+      echo "error: no figure in the $check line" >&2
       status=1
     fi
   done
+  for check in "setup all charged" "hold crossing failures" "hold failures left to the layouts"; do
+    grep -q "^$check: " "$log" || { echo "error: no $check line in $log" >&2; status=1; }
+  done
+  grep -E "^(setup (all|crossing|through [0-9]+) charged|hold crossing failures|hold earliest launch|hold failures left to the layouts): " "$log" || true
+  line=$(grep -m 1 "^result: " "$log") || { echo "error: no result line in $log" >&2; status=1; }
+  echo "$line"
+  [[ $line == "result: pass" ]] || status=1
   [[ $status == 0 ]] || fail "timing not met or not complete, see $log"
 }
 
@@ -111,6 +121,20 @@ case $mode in
     flow finish > "$work/flow.log" 2>&1 || fail "flow failed, see $work/flow.log"
     flow run RUN_SCRIPT="$syn_dir/layout_check.tcl" RUN_LOG_NAME_STEM=check \
       > "$work/check.log" 2>&1 || fail "layout check failed, see $work/check.log"
+    ;;
+
+  # Wire delay on the port paths of the finished layout in folder LAYOUT,
+  # which is only read. The log and the flow's own files go to WORK.
+  wire)
+    layout=$params
+    rm -f "$work/wire.log"
+    [[ -n $layout && -f $layout/check.log ]] || fail "no finished layout in '$layout'"
+    results=$(cd "$layout" && pwd)/results/asap7/$design/base
+    for file in 6_final.odb 6_final.sdc 6_final.spef; do
+      [[ -f $results/$file ]] || fail "$results/$file missing"
+    done
+    flow run RUN_SCRIPT="$syn_dir/wire_share.tcl" RUN_LOG_NAME_STEM=wire RESULTS_DIR="$results" \
+      > "$work/wire.log" 2>&1 || fail "wire share failed, see $work/wire.log"
     ;;
 
   *)
