@@ -173,7 +173,12 @@ feature, with its reason.
 - The egress reservation leaves `jmd_sched` a cycle after the group start,
   and the next eligibility sample counts a reservation in flight for another
   context as 16 words a page, more than it may take. When egress space is
-  short this can delay an issue by a frame. That cost was not measured.
+  short this can delay an issue by a frame. That cost alone was not
+  measured. With every context at its minimum reserve and no shared pages,
+  and sinks that withhold credits, a group inside a block issued at most 170
+  cycles after its pages were free with 8 contexts competing (median 8 to 10
+  cycles), and 5 to 8 cycles with one context (`test-top-llr_egress_short`,
+  seeds 1 to 3).
 - `make sta-reduced` now charges setup a margin built from the port wires
   of the layouts (`make wire-share`), and judges crossing hold failures by
   their launch arrival against the SDC's min input delay (see
