@@ -77,7 +77,10 @@ Measured by ``make coverage`` in ``.ci/run`` on this tree. Of the 65 tests
 of ``TOP_TESTS``, 64 passed and their data is merged. ``ctl_quiesce`` failed
 then as a known issue, so its run is left out, and the target passed. It
 passes since the fixes of findings 33 to 35 in the design review, and the
-figures below have not been measured again since.
+figures below have not been measured again since. The 17 tests of
+``dv/tb/tb_tests_regs_reset.cpp``, ``dv/tb/tb_tests_memory_llr.cpp`` and
+``dv/tb/tb_tests_gaps.cpp`` came after this measurement, so their runs are not
+in its figures.
 
 ======================================== ===================== =====================
 figure                                   lines                 branches
@@ -351,7 +354,14 @@ broken feature would fail one of those tests. Every test runs in
 committed region (``rate_removed``, ``iso_committed_all``, ``rate_refused``)
 in ``dv/tb/tb_tests_shares.cpp``. The tests of the data ports (``ports_*``)
 are in ``dv/tb/tb_tests_ports.cpp``, and the control tests (``ctl_stop``,
-``ctl_commit``, ``ctl_quiesce``) in ``dv/tb/tb_tests_control.cpp``.
+``ctl_commit``, ``ctl_quiesce``) in ``dv/tb/tb_tests_control.cpp``. The tests
+of the register map and of resets in mid-traffic (``regs_map``, ``regs_axil``,
+``reset_global_live``, ``reset_ctx_live``) are in
+``dv/tb/tb_tests_regs_reset.cpp``, those of the read master and the LLR port
+(``mem_*`` and ``llr_*`` but ``llr_window`` and ``llr_remainders``) in
+``dv/tb/tb_tests_memory_llr.cpp``, and ``err_draining``, ``err_cutoff``,
+``limit_deep``, ``llr_remainders`` and ``egress_shared`` in
+``dv/tb/tb_tests_gaps.cpp``.
 
 Every run of the harness also checks, whatever the test, that every LLR matches
 the model, that ``TKEEP``, ``TLAST`` and ``TID`` are right, that no block is
@@ -383,14 +393,28 @@ unspent credit and that of a partial vector
 stay within the reserve of 64
 drops without credit (``STAT_DROP``)            ``rel_smp_space``, ``global_reset``          yes
 drops of a FAULTED context                      ``ports_axi_resp``                           yes
-AXI reads, IDs, order, interleave, 4 KB split   every test (memory model)                    yes
-eight trackers in use                           ``rel_axi_limit``                            yes on the full build, printed
+AXI reads, IDs, order, interleave, 4 KB split   every test (memory model),                   yes
+                                                ``mem_adversary``, ``mem_4k_align``
+eight trackers in use                           ``rel_axi_limit``, ``mem_adversary``         yes on the full build, printed
                                                                                              only on the reduced one
-``AXI_LIMIT``, lowered with reads in flight     ``multi``, ``rel_axi_limit``                 yes
+``AXI_LIMIT``, lowered with reads in flight     ``multi``, ``rel_axi_limit``, ``mem_limit``  yes
+``AXI_LIMIT`` to the cycle, a read counting     ``mem_limit``, ``limit_deep``                yes
+until the cycle after its ``RLAST`` beat
+``AXI_LIMIT`` of 4 to 8 reached by one          none                                         no, no context reaches more than
+context                                                                                      three reads (``limit_deep``)
 ``CTRL.QUIESCE``, ``STATUS.QUIESCED``           ``rel_quiesce``, ``global_reset``,           yes
                                                 ``ctl_quiesce``
-AXI error faults its own context only           ``axi_error``, ``ports_axi_resp``            yes
-no read presented once FAULTED                  ``ports_axi_resp``                           yes
+AXI error faults its own context only           ``axi_error``, ``ports_axi_resp``,           yes
+                                                ``mem_err_beats``, ``err_draining``
+error on the first, a middle or the last beat,  ``mem_err_beats``, ``err_draining``          yes
+after a 4 KB split, on a descriptor
+no read taken after t+2 for an error beat in    ``mem_err_beats``, ``err_cutoff`` (a read    yes
+t, a read taken by then never withdrawn         due in each cycle from t-1 to t+7)
+a fault moves DRAINING to FAULTED, issue        ``err_draining``, ``ctl_stop`` (DRAIN up to  yes
+stops, packed words leave, no drain end         four cycles before the fault)
+an error of a RESETTING context does not        ``mem_err_resetting``                        yes
+fault it, also after a fault
+no read presented once FAULTED                  ``ports_axi_resp``, ``err_cutoff``           yes
 ``EXOKAY`` is not an error                      ``ports_axi_resp``                           yes
 ``FAULT.DESC_ERR``, ``RING_CONS`` held          ``rel_desc_err``                             yes
 ``FAULT.RING_ERR``                              ``rel_ring_err``                             yes
@@ -411,16 +435,23 @@ double-buffered channel state                   ``bank_reuse``, ``corner_reset_s
 group eligibility (channel, egress space)       ``rel_smp_space``, ``withhold``,             yes
                                                 ``iso_egress_align``
 LLR packing, ``TKEEP``, ``TLAST``, ``TID``      every test, ``iso_short_last``               yes
-an LLR beat held unchanged while ``TREADY``     every ``ports_*`` test                       yes
-is low
+every number of LLRs in a last beat, for        ``llr_remainders``                           yes
+every Nt and modulation
+an LLR beat held unchanged while ``TREADY``     every ``ports_*`` test, ``llr_stall``,       yes
+is low                                          ``llr_reset_cut``
 LLR credits, one beat at a time                 ``llr_window``, ``trickle``,                 yes
                                                 ``trickle_heavy``
 LLR credits 65535 ahead                         ``rel_llr_credit_max``                       yes for a count of 15 bits or
                                                                                              fewer
 one sink withholding credits                    ``withhold``, ``iso_egress_align``           yes
 egress reserves and ceiling, ``EGR_RSV``        ``iso_egress_align``, ``iso_egr_rsv``,       yes, the pending-mode rule on the
-                                                ``reconfig``, ``ports_egr_ceiling``          full build only
-egress shared ceiling and pages left free       ``ports_egr_ceiling``                        yes
+                                                ``reconfig``, ``ports_egr_ceiling``,         full build only
+                                                ``llr_egress_short``, ``egress_shared``
+egress shared ceiling and pages left free       ``ports_egr_ceiling``, ``egress_shared``     yes
+no group issued before its egress pages are     ``llr_egress_short`` (reserves alone),       yes, as far as the ports show the
+free, several contexts on one shared pool       ``egress_shared``                            pages a context holds
+a context on its reserve alone progresses       ``egress_shared``                            yes
+while others hold every shared page
 weighted shares (``WEIGHT``)                    ``rel_weights``, ``iso_fairness``,           yes, 8:4:2:2 and odd lengths only
                                                 ``iso_fairness_odd``                         in ``measure-isolation``
 committed share of slots                        ``rel_committed``, ``iso_committed``         yes
@@ -447,24 +478,26 @@ epoch                                           ``ctx_reset``, ``rel_regs`` (wra
 statistics ``STAT_*``, ``STAT_CLR``             every test (``finish_clean``), ``rel_regs``  yes
                                                 ``ctl_stop`` (kept by a drain or reset),
                                                 ``ctl_commit`` (``STAT_BLK``)
-register reset values, ranges, RO fields,       ``regs``, ``rel_regs``                       yes
+register reset values, ranges, RO fields,       ``regs``, ``rel_regs``, ``regs_map``         yes
 strobes, unmapped addresses, while-disabled
 ``EVENT`` W1C, ``EVENT_EN``, ``IRQ_STATUS``,    ``regs``, ``rel_regs``, ``axi_error``,       yes
 ``o_irq``                                       ``rel_w1c_race``, ``ctl_commit``
 cycle a write takes effect and a read samples   ``regs_timing_clear``, ``regs_timing_cmd``,  yes
-                                                ``regs_timing_reset``, ``rel_w1c_race``
+                                                ``regs_timing_reset``, ``rel_w1c_race``,
+                                                ``regs_axil``
 cycle each event is set                         ``rel_event_timing`` (CFG_ERR, CFG_BUSY,     yes
                                                 RSV_ERR, DRAIN_DONE), ``rel_w1c_race``
                                                 (FAULT), ``corner_reset_access``
                                                 (RESET_DONE), ``rate_refused`` (RATE_ERR)
 ``POOLS``                                       ``rel_smp_space``, ``iso_egr_rsv``,          yes
                                                 ``iso_egress_align``
-global reset, first cycle after it              ``global_reset``, ``corner_reset_access``    yes
+global reset, first cycle after it              ``global_reset``, ``corner_reset_access``,   yes
+                                                ``reset_global_live``
 context reset in mid-traffic, first cycle       ``ctx_reset``, ``corner_reset_access``,      yes
-after it                                        ``corner_reset_stages``
+after it                                        ``corner_reset_stages``, ``reset_ctx_live``
 reset frees sample and egress space             ``rel_reset_frees``                          yes
-LLR abort after a reset cuts a block, no beat   ``ports_llr_reset``, ``soak``                yes
-until ENABLE, no credit spent on a discarded
+LLR abort after a reset cuts a block, no beat   ``ports_llr_reset``, ``llr_reset_cut``,      yes
+until ENABLE, no credit spent on a discarded    ``soak``
 beat
 =============================================== ============================================ ==================================
 
@@ -507,8 +540,57 @@ prints the windows from the first block on without checking them.
 takes effect, two cycles after its address and data were accepted, to the
 issue of the first vector of the context's next group.
 
-Not tested at the top level: the ceiling share of QR time and descriptors read
-at most two ahead. The committed share of QR time is checked only through
+The error tests answer a read with SLVERR or DECERR in a chosen cycle.
+``err_cutoff`` holds the descriptor reads of two blocks of an idle context.
+Releasing the first makes the context take the channel read of that block a
+fixed number of cycles later (6 in both builds), so with the second answering
+an error in cycle t, the channel read falls due in any chosen cycle from t-1
+to t+7. At seeds 1 to 3 on both builds (``test-top-err_cutoff`` and
+``test-top-reduced-err_cutoff``) the read was taken in every round in which it
+fell due at t+2 or earlier and in none from t+3 on, and ``CTX_STATE`` first
+showed FAULTED at t+5 at the latest. ``err_draining`` keeps its victim
+DRAINING on withheld LLR credits while a read taken before the DRAIN is held in
+memory, and answers it with an error well into the drain (116 to 804 cycles
+after the DRAIN took effect at seeds 1 to 3 of ``test-top-err_draining`` and
+``test-top-reduced-err_draining``).
+
+``limit_deep`` runs ``AXI_LIMIT`` 1 to 8 at once, with one- and two-vector
+blocks whose channel blocks all cross a 4 KB line and memory latencies of up to
+600 cycles. At seeds 1 to 3 on both builds (``test-top-limit_deep`` and
+``test-top-reduced-limit_deep``) no context had more than three reads
+counting, and only limits 1 and 2 ever held a read back. The block reads two
+descriptors ahead and fetches one channel block at a time, so a limit of 3 or
+more leaves a context's reads as they are.
+
+``egress_shared`` counts the pages each context holds from the ports: its
+groups take words in order from their issue (reported by the latency monitor),
+and a page is free once the beats holding the last LLR of each of its 16 words
+were accepted. The checks allow two words more for the output register. The
+delay is counted from the first cycle the ports showed the group's pages free,
+within the context's reserve and ceiling and the free part of the pool, to its
+issue. In the first phase every sink withholds for stretches, and in the
+second the pool is held by withholding sinks while two contexts run on their
+reserves alone. At seeds 1 to 3 no group issued before the ports showed its
+pages free, even without the allowance.
+
+======= ==== ============================= =============================
+build   seed first phase: groups held      second phase: groups held
+             back, median, max (cycles)    back, median, max (cycles)
+======= ==== ============================= =============================
+full    1    61, 62, 880                   10, 8, 50
+full    2    91, 41, 552                   14, 6, 33
+full    3    143, 36, 403                  16, 7, 28
+reduced 1    42, 8, 112                    26, 6, 40
+reduced 2    48, 6, 149                    20, 6, 24
+reduced 3    38, 8, 150                    25, 6, 40
+======= ==== ============================= =============================
+
+The figures were measured by ``test-top-egress_shared`` and
+``test-top-reduced-egress_shared``.
+
+Not tested at the top level: the ceiling share of QR time, descriptors read
+at most two ahead, and an ``AXI_LIMIT`` above 2 holding a read back, which no
+load we found reaches. The committed share of QR time is checked only through
 ``make measure-isolation``. ``ctl_stop`` performs a DRAIN in each cycle from
 four before to two after the cycle in which a fault is raised, and the context
 ends FAULTED every time.
