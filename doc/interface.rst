@@ -446,7 +446,8 @@ state   meaning
 
 ``ENABLE`` moves DISABLED to RUNNING and grants the sample reserve. ``DRAIN``
 moves RUNNING to DRAINING. The drain completes when every block whose QR was
-started has left the LLR stream. ``RESET`` moves any state to RESETTING and
+started has left the LLR stream and no AXI read of the context is
+outstanding. ``RESET`` moves any state to RESETTING and
 increments the epoch, so work in flight is discarded. A ``RESET`` while
 RESETTING increments the epoch again but does not restart the reset, and one
 written in the reset's last RESETTING cycle keeps the context RESETTING for
