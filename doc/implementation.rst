@@ -383,16 +383,20 @@ path is therefore charged one further crossing on top, and the searches
 through units charge theirs in addition. We assume that no path passes two
 parts unseen, and the run does not check this.
 
-The three wires are kept in ``layout_wire`` at the top of
-``syn/top_sta.tcl``. They are provisional, because only ``jmd_sqrd_tree``
-has been measured on this tree (register to output 0.2 ps, input to
-register 3.1 ps, no input-to-output path), which gives a margin of
-103.3 ps. The final figures come from ``make wire-share`` over every
-layout: margin [to be filled] ps, further crossing [to be filled] ps.
+A wire here is the full wire of ``make wire-share``: the delay of the path
+with the extracted parasitics less the delay of the same netlist between
+the same ends with pin loads only, as this run times it. It therefore holds
+the extra delay that wire load and slew cause in the driving gates, which
+the sum of the net delays leaves out. The buffers that the layout inserts
+are in both timings, so their own delay is not in the margin.
 
-A wire here is the sum of the net delays along the path, so the extra gate
-delay that the wire load causes, and the buffers that the layout inserts,
-are not in it, and the margin does not cover them.
+The three wires are kept in ``layout_wire`` at the top of
+``syn/top_sta.tcl``. They are provisional. They are still the net wires
+(the sum of the net delays) of ``jmd_sqrd_tree`` alone (register to output
+0.2 ps, input to register 3.1 ps, no input-to-output path), which give a
+margin of 103.3 ps. The final figures are the largest full wires of ``make
+wire-share`` over every layout: margin [to be filled] ps, further crossing
+[to be filled] ps.
 
 Hold
 ~~~~
@@ -446,15 +450,30 @@ Port wires of the layouts
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make wire-share`` measures the wires of the port paths in the finished
-layouts, at the WC corner with the extracted parasitics. For every input
-port we take its worst setup path to a register and to an output port, and
-for every output port its worst path from a register. The wire delay of a
-path is the sum of its net delays, that is the arrival increments at the
-cell inputs and at the output port. The table gives for each part the wire
-delay of the worst path of each kind and the largest wire delay on the worst
-path of any port, then the parts measured and the largest of each kind over
-them. The full reports of those paths are in ``wire-<part>/wire.log``. The
-reset input is left out, as in ``sta-reduced``. ``SYN_LAYOUT_WORK`` names
-the folder that holds the ``pnr-<part>`` folders when they belong to another
+layouts at the WC corner. For every input port we take its worst setup path
+to a register and to an output port, and for every output port its worst
+path from a register, all with the extracted parasitics. Each path gets two
+figures:
+
+* The net wire is the sum of its net delays, that is the arrival increments
+  at the cell inputs and at the output port.
+* The full wire is its delay with the parasitics less the delay of the
+  worst path between the same ends with pin loads only. A delay runs from
+  the input port, or from the clock pin of the launching register so that
+  the clock-to-output arc counts, to the end of the path.
+
+The second timing uses a third scene, ``bare``, with the WC libraries and no
+parasitics, on the same routed netlist in the same run. Its clock is still
+propagated through the tree of the layout, which then has no wires either.
+Wires should only slow a path, so a negative full wire is listed in the log
+and reported as a warning.
+
+The report gives one row for each part and kind of path: the number of
+paths, the net and full wire of the worst path, and the most net and the
+most full wire on the worst path of any port. The largest net and full
+wire of each kind over the parts follow. The full reports of those paths,
+with and without parasitics, are in ``wire-<part>/wire.log``. The reset
+input is left out, as in ``sta-reduced``. ``SYN_LAYOUT_WORK`` names the
+folder that holds the ``pnr-<part>`` folders when they belong to another
 build, and ``SYN_WIRE_PARTS`` can name fewer parts than every layout. A part
 without a finished layout, or a log without a figure, fails the target.

@@ -135,6 +135,7 @@ case $mode in
     done
     flow run RUN_SCRIPT="$syn_dir/wire_share.tcl" RUN_LOG_NAME_STEM=wire RESULTS_DIR="$results" \
       > "$work/wire.log" 2>&1 || fail "wire share failed, see $work/wire.log"
+    ! grep -q "STA-1555" "$work/wire.log" || fail "a library of the bare scene is missing, see $work/wire.log"
     ;;
 
   *)

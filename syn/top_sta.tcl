@@ -2,9 +2,11 @@
 
 # Wires of the layouts
 # The netlist has no wires, so setup is charged for them from the finished
-# layouts. These are the largest wire delays (ps) on the worst port path of
-# each kind over the parts measured by make wire-share. Provisional: only
-# jmd_sqrd_tree is measured, and it has no input to output path.
+# layouts. Each figure (ps) is the largest full wire of its kind over the
+# parts measured by make wire-share, that is the delay of a worst port path
+# with the extracted parasitics less its delay with pin loads only.
+# Provisional: these are still the net wires (sum of net delays) of
+# jmd_sqrd_tree alone, which has no input to output path.
 set layout_wire [dict create register_output 0.2 input_register 3.1 input_output 0.0]
 
 set started [clock seconds]

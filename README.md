@@ -94,7 +94,7 @@ and takes longer (not measured). Other targets:
 | `make gate-reset` | reduced netlists of four units started from X in Icarus, control outputs known in reset |
 | `make synth-reduced` | reduced build synthesized by units and stitched into one netlist |
 | `make sta-reduced` | the stitched reduced netlist timed whole, setup at WC and hold at BC |
-| `make wire-share` | wire delay on the worst port paths of the finished layouts, at WC |
+| `make wire-share` | wire delay on the worst port paths of the finished layouts at WC, as net delays and as path delay with parasitics less without |
 | `make test-ports` | `syn/ports.py` on hand-written timing logs (part of `make test`) |
 | `make gate-reset-top`, `make gate-smoke` | the stitched netlist from X in Icarus, and the smoke test of the C++ harness on it |
 | `make measure-soak`, `make measure-release` | long soak runs over several seeds, and the ring index wrap test |
@@ -177,8 +177,9 @@ feature, with its reason.
 - `make sta-reduced` now charges setup a margin built from the port wires
   of the layouts (`make wire-share`), and judges crossing hold failures by
   their launch arrival against the SDC's min input delay (see
-  Implementation). Only `jmd_sqrd_tree` has been measured by `make
-  wire-share`, so the wire figures in `syn/top_sta.tcl` are provisional, and
+  Implementation). The wire figures in `syn/top_sta.tcl` are provisional.
+  They are the net delays of `jmd_sqrd_tree` alone, while the margin is to
+  be built from the full wires of `make wire-share` over every layout, and
   the target has not been run on the stitched netlist with them. The earlier
   run, with a margin of 668.6 ps from the largest drop from synthesized to
   routed slack, failed setup on 58 endpoints in level stage 3 by up to
