@@ -5,9 +5,9 @@
 # layouts. Each figure (ps) is the largest full wire of its kind over the
 # parts measured by make wire-share, that is the delay of a worst port path
 # with the extracted parasitics less its delay with pin loads only.
-# Provisional: these are still the net wires (sum of net delays) of
-# jmd_sqrd_tree alone, which has no input to output path.
-set layout_wire [dict create register_output 0.2 input_register 3.1 input_output 0.0]
+# Measured on jmd_ctx, jmd_chst_control and jmd_sqrd_load: input to register
+# jmd_ctx, register to output and input to output jmd_sqrd_load.
+set layout_wire [dict create register_output 104.3 input_register 166.0 input_output 67.7]
 
 set started [clock seconds]
 
