@@ -51,19 +51,27 @@ Unit synthesis
 --------------
 
 Every unit of the full build is synthesized alone and timed at the slow
-corner at 400 MHz. All rows come from one ``make synth`` on this tree's RTL.
-Its report step started beside the last unit because the target lacked a
-dependency, so after the fix the glue and the report were run again as
-``make synth-glue`` and ``make synth-report`` on the same netlists.
+corner at 400 MHz. The rows come from one ``make synth`` on commit 15fd605,
+whose report step started beside the last unit because the target lacked a
+dependency, so the glue and the report were run again as ``make
+synth-glue`` and ``make synth-report`` on the same netlists. The quiesce and
+epoch fixes after that commit changed ``jmd_csr``, ``jmd_ctx``, ``jmd_jobq``
+and the glue. A ``make synth`` of this tree was stopped after those three
+units to leave the machine to the layouts, and their rows below are from it.
+The other units' RTL is the same in both trees. The glue row and the
+``syn/ports.py`` figures are from 15fd605, so the new connection from
+``jmd_csr``'s write decode to ``jmd_jobq`` (``o_quiesce``) is not checked by
+``syn/ports.py`` in the full build. ``make sta-reduced`` times it in the
+reduced build.
 
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
 | unit                                | cells               | area (um^2, macros included) | worst setup slack | feedthroughs | make target           |
 +=====================================+=====================+==============================+===================+==============+=======================+
-| ``jmd_csr``                         | 30,924              | 3,796.4                      | +1309.2 ps        | 4            | ``synth-jmd_csr``     |
+| ``jmd_csr``                         | 30,383              | 3,748.3                      | +1414.1 ps        | 4            | ``synth-jmd_csr``     |
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
-| ``jmd_ctx``                         | 18,307              | 2,520.1                      | +1739.4 ps        | 0            | ``synth-jmd_ctx``     |
+| ``jmd_ctx``                         | 18,819              | 2,584.7                      | +1744.1 ps        | 0            | ``synth-jmd_ctx``     |
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
-| ``jmd_jobq``                        | 48,697 (10 macros)  | 9,427.8                      | +1249.9 ps        | 1            | ``synth-jmd_jobq``    |
+| ``jmd_jobq``                        | 48,423 (10 macros)  | 9,394.7                      | +1272.8 ps        | 1            | ``synth-jmd_jobq``    |
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
 | ``jmd_sqrd``                        | 337,489             | 43,825.2                     | +467.2 ps         | 2            | ``synth-jmd_sqrd``    |
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
@@ -85,9 +93,9 @@ dependency, so after the fix the glue and the report were run again as
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
 
 No unit has negative setup slack. Counting stage 15 sixteen times, the full
-build is at most 3,914,281 cells. ``syn/ports.py`` over the eleven timing logs
-pairs 147 connections between units, 31 of them chained through a
-feedthrough, and none fails. The worst is a chain from ``jmd_rot`` through
+build is at most 3,913,978 cells. ``syn/ports.py`` over the eleven timing
+logs of 15fd605 pairs 147 connections between units, 31 of them chained
+through a feedthrough, and none fails. The worst is a chain from ``jmd_rot`` through
 the ``jmd_chst`` write-ready feedthrough into ``jmd_sqrd`` at +810.6 ps.
 
 Parts
@@ -108,15 +116,15 @@ each part.
 +-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
 | part                    | unit               | instances | cells             | worst setup slack | make target                           |
 +=========================+====================+===========+===================+===================+=======================================+
-| ``jmd_csr``             | jmd_csr            | 1         | 8,246             | +1492.9 ps        | ``synth-reduced-jmd_csr``             |
+| ``jmd_csr``             | jmd_csr            | 1         | 8,051             | +1558.2 ps        | ``synth-reduced-jmd_csr``             |
 +-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
-| ``jmd_ctx``             | jmd_ctx            | 1         | 4,865             | +1857.2 ps        | ``synth-reduced-jmd_ctx``             |
+| ``jmd_ctx``             | jmd_ctx            | 1         | 4,841             | +1806.7 ps        | ``synth-reduced-jmd_ctx``             |
 +-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
 | ``jmd_sched``           | jmd_sched          | 1         | 12,573            | +1243.8 ps        | ``synth-reduced-jmd_sched``           |
 +-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
 | ``jmd_soft``            | jmd_soft           | 1         | 15,142            | +809.2 ps         | ``synth-reduced-jmd_soft``            |
 +-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
-| ``jmd_jobq``            | jmd_jobq           | 1         | 13,735 (2 macros) | +1515.1 ps        | ``synth-reduced-jmd_jobq``            |
+| ``jmd_jobq``            | jmd_jobq           | 1         | 13,568 (2 macros) | +1495.4 ps        | ``synth-reduced-jmd_jobq``            |
 +-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
 | ``jmd_ingress``         | jmd_ingress        | 1         | 24,984 (2 macros) | +1352.0 ps        | ``synth-reduced-jmd_ingress``         |
 +-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
@@ -190,9 +198,9 @@ unit. The parts of ``jmd_chst`` come to 46,748 cells against 45,015 for
 46,034, those of ``jmd_rot`` to 75,416 against 72,469, those of stage 7 of
 ``jmd_level`` to 76,059 against 67,446 for the stage, and those of
 ``jmd_sqrd`` to 97,406 against 90,158. All parts together, with the level
-stage counted once, come to 422,626 cells. Level stages 0 to 6 add 411,193
+stage counted once, come to 422,240 cells. Level stages 0 to 6 add 411,193
 (42,560, 56,220, 59,053, 59,592, 63,002, 64,904 and 65,862 cells), which
-gives 833,819 cells against the 811,799 of the whole reduced build in
+gives 833,433 cells against the 811,413 of the whole reduced build in
 ``make synth-reduced``. Nothing of the reduced build is outside a part. The
 glue of ``jmd_top`` is one flip-flop and one gate.
 
@@ -227,7 +235,7 @@ units as black boxes. ``syn/gate/stitch.py`` renames the stages (for example
 ``jmd_level_stage3``) and checks that every black box gets exactly one
 netlist whose ports match the glue bit for bit, that no module is defined
 twice and that every cell and macro has a model. It writes one netlist of
-811,817 instances (811,799 cells and macros in 18 unit
+811,431 instances (811,413 cells and macros in 18 unit
 instances) whose top has the RTL's ports. Two checks run on it.
 
 * ``make gate-reset-top`` starts it from X in Icarus with the platform's cell

@@ -199,7 +199,7 @@ feature, with its reason.
   scheduler changes and the splits, and have not been run on this tree's
   netlist.
 - Parts synthesized alone add up to about 3% more cells than the reduced
-  build (833,819 with every level stage against 811,799), because no logic
+  build (833,433 with every level stage against 811,413), because no logic
   is shared or removed across a part's ports.
 - The rank threshold (a squared norm below 64) sits near the rounding noise,
   so with zero noise variance an exactly dependent column can be normalized
