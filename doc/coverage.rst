@@ -73,21 +73,15 @@ The runs themselves (log, exit status and coverage data of each test) are in
 Results
 -------
 
-Measured by ``make coverage`` in ``.ci/run`` on this tree. Of the 65 tests
-of ``TOP_TESTS``, 64 passed and their data is merged. ``ctl_quiesce`` failed
-then as a known issue, so its run is left out, and the target passed. It
-passes since the fixes of findings 33 to 35 in the design review, and the
-figures below have not been measured again since. The 17 tests of
-``dv/tb/tb_tests_regs_reset.cpp``, ``dv/tb/tb_tests_memory_llr.cpp`` and
-``dv/tb/tb_tests_gaps.cpp`` came after this measurement, so their runs are not
-in its figures.
+Measured by ``make coverage`` in ``.ci/run`` on this tree. Every test of
+``TOP_TESTS`` passed and its data is merged.
 
 ======================================== ===================== =====================
 figure                                   lines                 branches
 ======================================== ===================== =====================
-each statement once, after exclusions    98.85 % (2397/2425)   99.01 % (1003/1013)
-each parameterization, after exclusions  98.61 % (2056/2085)   96.21 % (2641/2745)
-each parameterization, no exclusions     75.77 % (2255/2976)   93.95 % (2871/3056)
+each statement once, after exclusions    98.97 % (2400/2425)   99.11 % (1004/1013)
+each parameterization, after exclusions  98.66 % (2056/2084)   96.39 % (2646/2745)
+each parameterization, no exclusions     75.80 % (2255/2975)   94.11 % (2876/3056)
 ======================================== ===================== =====================
 
 The first row is the one held against the 90 % target. The last row is what
@@ -106,7 +100,7 @@ file                         lines                branches
 ``common/jmd_ram_1r1w.sv``   100.00 % (1/1)       100.00 % (4/4)
 ``common/jmd_ram_sp.sv``     100.00 % (1/1)       100.00 % (4/4)
 ``common/jmd_rr_arb.sv``     100.00 % (6/6)       100.00 % (6/6)
-``jmd_axi_rd.sv``            100.00 % (31/31)     96.67 % (29/30)
+``jmd_axi_rd.sv``            100.00 % (30/30)     96.43 % (27/28)
 ``jmd_bitonic_merge.sv``     100.00 % (2/2)       100.00 % (2/2)
 ``jmd_bmrg.sv``              100.00 % (55/55)     100.00 % (34/34)
 ``jmd_chst_bank.sv``         100.00 % (13/13)     100.00 % (18/18)
@@ -114,7 +108,7 @@ file                         lines                branches
 ``jmd_chst_row_store.sv``    100.00 % (10/10)     no branch points
 ``jmd_csr.sv``               100.00 % (112/112)   100.00 % (64/64)
 ``jmd_csr_axil.sv``          100.00 % (12/12)     100.00 % (20/20)
-``jmd_ctx.sv``               100.00 % (71/71)     95.83 % (23/24)
+``jmd_ctx.sv``               100.00 % (72/72)     100.00 % (26/26)
 ``jmd_egress_chain.sv``      100.00 % (38/38)     100.00 % (18/18)
 ``jmd_egress_out.sv``        100.00 % (56/56)     100.00 % (22/22)
 ``jmd_egress_pack.sv``       100.00 % (26/26)     100.00 % (36/36)
@@ -139,7 +133,7 @@ file                         lines                branches
 ``jmd_soft.sv``              100.00 % (79/79)     94.83 % (55/58)
 ``jmd_sqrd_accum.sv``        68.42 % (13/19)      100.00 % (14/14)
 ``jmd_sqrd_ctrl.sv``         100.00 % (156/156)   97.92 % (47/48)
-``jmd_sqrd_job.sv``          89.29 % (25/28)      100.00 % (32/32)
+``jmd_sqrd_job.sv``          100.00 % (28/28)     100.00 % (32/32)
 ``jmd_sqrd_lane.sv``         87.76 % (43/49)      100.00 % (2/2)
 ``jmd_sqrd_load.sv``         100.00 % (35/35)     100.00 % (24/24)
 ``jmd_sqrd_matrix.sv``       100.00 % (4/4)       100.00 % (12/12)
@@ -163,21 +157,21 @@ passing tests.
 ============================== ========================================== ====== ==========================
 cover point                    counts a cycle in which                    hits   tests that hit it
 ============================== ========================================== ====== ==========================
-``c_metric_saturated``         a valid survivor leaves a level stage      21437  29 tests
+``c_metric_saturated``         a valid survivor leaves a level stage      30566  46 tests
                                with metric ``METRIC_SAT``
 ``c_zero_column``              the QR takes a pivot whose norm is below   29     corner_singular
                                ``QR_RANK_MIN`` (deficient column)
-``c_bank_draining_to_loading`` a bank steps from DRAINING to LOADING      1454   33 tests
-``c_axi_out_of_order``         a read burst starts before an older        1183   49 tests
+``c_bank_draining_to_loading`` a bank steps from DRAINING to LOADING      1799   47 tests
+``c_axi_out_of_order``         a read burst starts before an older        2929   73 tests
                                burst has started
-``c_axi_interleaved``          a beat arrives while another burst is      3194   45 tests
+``c_axi_interleaved``          a beat arrives while another burst is      5250   66 tests
                                part way through
-``c_axi_slverr``               a read beat carries SLVERR                 21     5 tests
-``c_ctx_reset_in_flight``      a context enters RESETTING with issued     12     ctx_reset, corner_reset_access,
-                               vectors not yet out of ``jmd_soft``               corner_reset_stages
-``c_credit_withheld``          a beat of one context leaves while         4659   4 tests
+``c_axi_slverr``               a read beat carries SLVERR                 55     11 tests
+``c_ctx_reset_in_flight``      a context enters RESETTING with issued     25     8 tests
+                               vectors not yet out of ``jmd_soft``
+``c_credit_withheld``          a beat of one context leaves while         18338  13 tests
                                another has no LLR credit and words ready
-``c_partial_last_beat``        the last LLR beat of a block leaves with   1044   32 tests
+``c_partial_last_beat``        the last LLR beat of a block leaves with   2791   55 tests
                                ``TKEEP`` not all ones
 ============================== ========================================== ====== ==========================
 

@@ -251,14 +251,13 @@ instances) whose top has the RTL's ports. Two checks run on it.
 
 Both passed on the netlist of the tree before the scheduler changes and the
 splits into parts (``make gate-smoke`` in 696 cycles, the same count as the
-RTL run, and ``make gate-reset-top`` over 2,219 cycles from X). Neither has
-been run on this tree's netlist: the layouts held most of the machine's
-memory, and ``make gate-reset-top`` needs about 8 GB to compile in Icarus.
-``make gate-reset`` checks the reduced netlists of the four units that drive
-the top's control outputs (``jmd_csr``, ``jmd_jobq``, ``jmd_ingress``,
-``jmd_egress``) alone in the same way, in seconds. It passed for
-``jmd_egress`` on this tree's RTL of that unit, and for the other three on
-an earlier tree.
+RTL run, and ``make gate-reset-top`` over 2,219 cycles from X). On this
+tree's netlist ``make gate-reset-top`` compiled but its simulation was
+stopped by the memory limit while the layouts ran, and ``make gate-smoke``
+was not run. ``make gate-reset`` checks the reduced netlists of the four
+units that drive the top's control outputs (``jmd_csr``, ``jmd_jobq``,
+``jmd_ingress``, ``jmd_egress``) alone in the same way, in seconds. It
+passes for all four on this tree's netlists.
 
 Layout
 ------

@@ -143,7 +143,7 @@ vector completions), the test says so in its output.
 | synthesis of the full build, every unit alone, slow corner, 400 MHz (see Implementation) | no negative setup slack, and every connection between units, chained through any feedthrough, fits the period | worst unit +467.2 ps (`jmd_sqrd`), 147 connections of which 31 chained through a feedthrough, none failing, worst +810.6 ps | `synth` |
 | layout of the reduced build part by part, 400 MHz, WC and BC (see Implementation) | every part: every net routed, no DRC, no negative setup or hold slack | 20 of 37 parts laid out, every one passing, worst WC setup +339.5 ps (`jmd_bmrg`) and BC hold +0.7 ps (`jmd_jobq`). 17 parts not laid out on this tree (see known issues) | `pnr` |
 | whole-netlist timing of the stitched reduced netlist, setup at WC and hold at BC, ideal clock, a wire margin from the port wires of the part layouts (see Implementation) | no negative setup or hold slack | not yet run with the margin from the port wires. With the earlier margin of 668.6 ps: setup -77.1 ps (level stage 3, `jmd_lvl_enumerate` to `jmd_lvl_metric`, +591.5 ps without the margin), hold -2.0 ps (`jmd_sqrd_job` into a `jmd_chst_qh_store` macro, before hold buffers) | `sta-reduced` |
-| gate level, reduced netlist synthesized by units and stitched (see Implementation) | one top-level test passes, control outputs known from X | the four units that drive control outputs pass from X alone (`gate-reset`). The whole netlist was not run on this tree | `gate-reset`, `gate-smoke`, `gate-reset-top` |
+| gate level, reduced netlist synthesized by units and stitched (see Implementation) | one top-level test passes, control outputs known from X | the four units that drive control outputs pass from X alone on this tree's netlists (`gate-reset`). The whole netlist was not run to its end on this tree | `gate-reset`, `gate-smoke`, `gate-reset-top` |
 
 The scheduler's own testbench gives the same targets with behavioural
 neighbours (`test-sched`): 25.22% worst window for one committed context,
@@ -196,8 +196,9 @@ feature, with its reason.
   `jmd_ingress`, whose run was stopped by the memory limit in detailed
   routing.
 - `make gate-smoke` and `make gate-reset-top` passed on the tree before the
-  scheduler changes and the splits, and have not been run on this tree's
-  netlist.
+  scheduler changes and the splits. On this tree's stitched netlist
+  `make gate-reset-top` was stopped by the memory limit while the layouts
+  ran, and `make gate-smoke` was not run.
 - Parts synthesized alone add up to about 3% more cells than the reduced
   build (833,433 with every level stage against 811,413), because no logic
   is shared or removed across a part's ports.
