@@ -67,12 +67,6 @@ reduced build.
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
 | unit                                | cells               | area (um^2, macros included) | worst setup slack | feedthroughs | make target           |
 +=====================================+=====================+==============================+===================+==============+=======================+
-| ``jmd_csr``                         | 30,383              | 3,748.3                      | +1414.1 ps        | 4            | ``synth-jmd_csr``     |
-+-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
-| ``jmd_ctx``                         | 18,819              | 2,584.7                      | +1744.1 ps        | 0            | ``synth-jmd_ctx``     |
-+-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
-| ``jmd_jobq``                        | 48,423 (10 macros)  | 9,394.7                      | +1272.8 ps        | 1            | ``synth-jmd_jobq``    |
-+-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
 | ``jmd_sqrd``                        | 337,489             | 43,825.2                     | +467.2 ps         | 2            | ``synth-jmd_sqrd``    |
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
 | ``jmd_chst``                        | 117,020 (23 macros) | 51,987.3                     | +1221.1 ps        | 6            | ``synth-jmd_chst``    |
@@ -116,15 +110,9 @@ each part.
 +-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
 | part                    | unit               | instances | cells             | worst setup slack | make target                           |
 +=========================+====================+===========+===================+===================+=======================================+
-| ``jmd_csr``             | jmd_csr            | 1         | 8,051             | +1558.2 ps        | ``synth-reduced-jmd_csr``             |
-+-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
-| ``jmd_ctx``             | jmd_ctx            | 1         | 4,841             | +1806.7 ps        | ``synth-reduced-jmd_ctx``             |
-+-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
 | ``jmd_sched``           | jmd_sched          | 1         | 12,573            | +1243.8 ps        | ``synth-reduced-jmd_sched``           |
 +-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
 | ``jmd_soft``            | jmd_soft           | 1         | 15,142            | +809.2 ps         | ``synth-reduced-jmd_soft``            |
-+-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
-| ``jmd_jobq``            | jmd_jobq           | 1         | 13,568 (2 macros) | +1495.4 ps        | ``synth-reduced-jmd_jobq``            |
 +-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
 | ``jmd_ingress``         | jmd_ingress        | 1         | 24,984 (2 macros) | +1352.0 ps        | ``synth-reduced-jmd_ingress``         |
 +-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
@@ -280,10 +268,6 @@ cell counts here are those of the placed design.
 +--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
 | part                           | cells  | utilization | WC setup / hold    | BC setup / hold    | DRC | unrouted | commit  | make target                 |
 +================================+========+=============+====================+====================+=====+==========+=========+=============================+
-| ``jmd_ctx``                    | 5,242  | 42.7%       | +1512.7 / +42.8 ps | +1968.4 / +37.1 ps | 0   | 0        | 9228480 | ``pnr-jmd_ctx``             |
-+--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
-| ``jmd_csr``                    | 9,330  | 44.4%       | +1024.4 / +55.2 ps | +1828.2 / +42.7 ps | 0   | 0        | babef1f | ``pnr-jmd_csr``             |
-+--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
 | ``jmd_sched``                  | 12,593 | 41.0%       | +1010.0 / +41.5 ps | +1707.7 / +33.5 ps | 0   | 0        | babef1f | ``pnr-jmd_sched``           |
 +--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
 | ``jmd_soft``                   | 14,636 | 40.0%       | +480.5 / +53.9 ps  | +1393.6 / +10.1 ps | 0   | 0        | 56d84c6 | ``pnr-jmd_soft``            |
@@ -308,8 +292,6 @@ cell counts here are those of the placed design.
 +--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
 | ``jmd_sqrd_tree``              | 1,272  | 46.5%       | +1681.5 / +54.5 ps | +2007.9 / +42.2 ps | 0   | 0        | 8a006a9 | ``pnr-jmd_sqrd_tree``       |
 +--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
-| ``jmd_jobq``                   | 14,812 | 42.6%       | +1272.2 / +36.3 ps | +1821.7 / +0.7 ps  | 0   | 0        | f5f3bd7 | ``pnr-jmd_jobq``            |
-+--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
 | ``jmd_egress_chain``           | 7,202  | 39.0%       | +1558.2 / +65.1 ps | +1977.9 / +44.3 ps | 0   | 0        | f5f3bd7 | ``pnr-jmd_egress_chain``    |
 +--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
 | ``jmd_cmul``                   | 7,870  | 40.1%       | +726.2 / +38.4 ps  | +1549.2 / +29.1 ps | 0   | 0        | f5f3bd7 | ``pnr-jmd_cmul``            |
@@ -320,27 +302,52 @@ cell counts here are those of the placed design.
 +--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
 | ``jmd_chst_row_upper``         | 25,275 | 40.9%       | +1247.0 / +56.0 ps | +1762.6 / +38.1 ps | 0   | 0        | f5f3bd7 | ``pnr-jmd_chst_row_upper``  |
 +--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
+| ``jmd_ctx``                    | 5,236  | 42.9%       | +1514.5 / +36.9 ps | +1988.9 / +32.7 ps | 0   | 0        | e6300f9 | ``pnr-jmd_ctx``             |
++--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
+| ``jmd_chst_control``           | 2,844  | 45.2%       | +1530.1 / +67.0 ps | +1885.2 / +43.2 ps | 0   | 0        | 15fd605 | ``pnr-jmd_chst_control``    |
++--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
+| ``jmd_egress_pack``            | 9,508  | 40.4%       | +1001.5 / +66.4 ps | +1802.0 / +44.1 ps | 0   | 0        | 15fd605 | ``pnr-jmd_egress_pack``     |
++--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
+| ``jmd_ingress``                | 24,605 | 40.6%       | +528.8 / +11.8 ps  | +1448.4 / +10.8 ps | 0   | 0        | 15fd605 | ``pnr-jmd_ingress``         |
++--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
+| ``jmd_sqrd_load``              | 2,742  | 45.3%       | +1710.6 / +72.7 ps | +1997.3 / +38.4 ps | 0   | 0        | 15fd605 | ``pnr-jmd_sqrd_load``       |
++--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
+| ``jmd_sqrd_matrix``            | 10,795 | 26.9%       | +1384.2 / +79.5 ps | +1844.9 / +39.5 ps | 0   | 0        | 15fd605 | ``pnr-jmd_sqrd_matrix``     |
++--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
 
-Every run passes. The parts laid out from f5f3bd7 were run on a tree whose
-``rtl/`` and flow files (``syn/config.mk``, ``syn/constraint.sdc``,
-``syn/flow.sh`` in its layout mode and ``syn/layout_check.tcl``) are those of
-this tree. For the parts from earlier commits, ``git diff`` from their commit
-to this tree touches no file the part reads, apart from ``jmd_pkg.sv`` for
-``jmd_ctx``, ``jmd_bmrg`` and ``jmd_lvl_metric``, whose netlists from
-``synth-reduced-<part>`` were compared with the runs' own and are the same
-file. The level stage parts are laid out at stage 7. Of them only
-``jmd_lvl_cancel`` and ``jmd_bmrg`` take the stage as a parameter, and stage
-7 is their widest instance, so stages 0 to 6 stand on these layouts and are
-not laid out. The other 17 parts have no layout on this tree: ``jmd_ingress``
-(its first run of this tree was stopped by the memory limit in detailed
-routing, and a second, resumed from the same run's global route, did not
-finish in time), ``jmd_sqrd_matrix`` (stopped in detailed routing to free
-memory), and ``jmd_egress_store``, ``jmd_egress_rsv``, ``jmd_egress_pack``,
-``jmd_chst_control``, ``jmd_chst_qh_store``, ``jmd_chst_soft_store``,
-``jmd_rot_operand``, ``jmd_lvl_cancel``, ``jmd_sqrd_load``, ``jmd_sqrd_job``,
-``jmd_sqrd_tag``, ``jmd_sqrd_operand``, ``jmd_sqrd_result``,
-``jmd_sqrd_scalar`` and ``jmd_sqrd_wb``. The sum of the parts' cells is
-therefore not given.
+Every run passes. The flow files of the layout mode (``syn/config.mk``,
+``syn/constraint.sdc``, ``syn/flow.sh`` and ``syn/layout_check.tcl``) are
+those of this tree in every run, with the stock runtime settings of the
+flow. ``jmd_ctx`` comes from e6300f9, whose RTL is this tree's. The parts
+from 15fd605 differ from this tree's RTL only in ``jmd_csr.sv``,
+``jmd_ctx.sv``, ``jmd_axi_rd.sv`` and ``jmd_top.sv``, which none of them
+reads. ``jmd_egress_pack`` and ``jmd_sqrd_matrix`` were stopped in detailed
+routing to free memory and resumed from the same run's global route. The
+parts laid out from f5f3bd7 were run on a tree whose ``rtl/`` differs from
+this tree's in the same four files only. For the parts from earlier commits,
+``git diff`` from their commit to this tree touches no file the part reads,
+apart from ``jmd_pkg.sv`` for ``jmd_bmrg`` and ``jmd_lvl_metric``, whose
+netlists from ``synth-reduced-<part>`` were compared with the runs' own and
+are the same file. The level stage parts are laid out at stage 7. Of them
+only ``jmd_lvl_cancel`` and ``jmd_bmrg`` take the stage as a parameter, and
+stage 7 is their widest instance, so stages 0 to 6 stand on these layouts
+and are not laid out.
+
+``jmd_csr`` and ``jmd_jobq`` passed their layouts before the quiesce fixes
+changed them (``jmd_csr`` on babef1f, 9,330 cells, WC +1024.4 / +55.2 ps, BC
++1828.2 / +42.7 ps; ``jmd_jobq`` on f5f3bd7, 14,812 cells, WC +1272.2 /
++36.3 ps, BC +1821.7 / +0.7 ps). Their layouts of this tree's RTL had not
+finished when these figures were taken, so they are not in the table. The
+parts without a layout on this tree are ``jmd_csr``, ``jmd_jobq``,
+``jmd_egress_store``, ``jmd_egress_rsv``, ``jmd_chst_qh_store``,
+``jmd_chst_soft_store``, ``jmd_rot_operand``, ``jmd_lvl_cancel``,
+``jmd_sqrd_job``, ``jmd_sqrd_tag``, ``jmd_sqrd_operand``,
+``jmd_sqrd_result``, ``jmd_sqrd_scalar`` and ``jmd_sqrd_wb``. The machine
+has 24 GB, and detailed routing takes about 10 GB for ``jmd_ingress`` and
+13 GB for ``jmd_egress_store``, so the parts ran two to four at a time.
+``jmd_egress_store`` was stopped in detailed routing when the memory ran out
+and was not started again, and ``jmd_egress_rsv`` was stopped the same way
+in its first run. The sum of the parts' cells is therefore not given.
 
 Earlier layouts (14 parts, all passing, worst WC setup +386.6 ps) used the
 65 ps budget and the units before their split, so they are not counted here.
@@ -398,12 +405,17 @@ the sum of the net delays leaves out. The buffers that the layout inserts
 are in both timings, so their own delay is not in the margin.
 
 The three wires are kept in ``layout_wire`` at the top of
-``syn/top_sta.tcl``. They are provisional. They are still the net wires
-(the sum of the net delays) of ``jmd_sqrd_tree`` alone (register to output
-0.2 ps, input to register 3.1 ps, no input-to-output path), which give a
-margin of 103.3 ps. The final figures are the largest full wires of ``make
-wire-share`` over every layout: margin [to be filled] ps, further crossing
-[to be filled] ps.
+``syn/top_sta.tcl``. They are the largest full wires of ``make wire-share``
+over the first five layouts of this tree that were measured (``jmd_ctx``,
+``jmd_chst_control``, ``jmd_sqrd_load``, ``jmd_egress_pack`` and
+``jmd_sqrd_matrix``): 300.9 ps from a register to an output
+(``jmd_egress_pack``, ``head_r[0]`` to ``o_wr_data[100]``), 288.2 ps from an
+input to a register (``jmd_sqrd_matrix``, ``i_clear`` into its operand
+registers) and 67.7 ps from an input to an output (``jmd_sqrd_load``). The
+margin is therefore 689.1 ps and a further crossing 167.7 ps. The largest
+figures come from nets with a fanout of hundreds of registers, so they
+overstate the wires of most crossing paths. Layouts finished later are not
+in these figures (see Port wires of the layouts).
 
 Hold
 ~~~~
@@ -430,20 +442,38 @@ Results
 The run prints the worst setup and hold slack of all paths and of the
 crossing paths, with their start and end points, the charged slack of each
 search, the number of crossing hold failures with the earliest launch, and
-the number of hold failures left to the layouts. With the provisional wires
-the results are:
+the number of hold failures left to the layouts. On this tree's netlist
+(811,413 cells, 1,348 s and 3.8 GB) the run fails setup:
 
-=================================== ================ ===========================================
-check                               result           path
-=================================== ================ ===========================================
-setup, all, WC                      [to be filled]   [to be filled]
-setup, crossing, charged            [to be filled]   [to be filled]
-setup through 1, 2, ... units       [to be filled]   [to be filled]
-hold, all, BC                       [to be filled]   [to be filled]
-hold, crossing, BC                  [to be filled]   [to be filled]
-crossing hold failures              [to be filled]   earliest launch [to be filled]
-hold failures left to the layouts   [to be filled]
-=================================== ================ ===========================================
+=================================== ============ ==================================================
+check                               slack        path
+=================================== ============ ==================================================
+setup, all, WC                      -97.6 ps     level stage 3, ``u_lvl.u_enumerate.o_rd2[8]`` to
+                                                 ``u_lvl.u_metric.rd2_mult_c_r[117]``
+setup, crossing, charged            -265.3 ps    the same path with one further crossing
+setup through 1 unit, charged       +490.6 ps    ``u_rot/u_operand`` through ``jmd_rot``,
+                                                 ``jmd_chst`` and ``jmd_sqrd`` into ``u_job``
+setup through 2 units, charged      +330.5 ps    ``u_ingress`` through the same units into
+                                                 ``u_job``
+hold, all, BC                       -2.0 ps      ``u_sqrd/u_job.o_wr_data`` to the write data of
+                                                 a ``jmd_chst_qh_store`` macro
+hold, crossing, BC                  -2.0 ps      the same path
+crossing hold failures              512          earliest launch 48.0 ps against the 30 ps budget
+hold failures left to the layouts   128          flip-flop to macro inside ``jmd_jobq``
+=================================== ============ ==================================================
+
+Hold passes by the rule above: every crossing hold failure launches at
+48.0 ps or later. Setup fails on the paths of level stage 3 from the
+registered outputs of ``jmd_lvl_enumerate`` into the child-metric multiply
+of ``jmd_lvl_metric``. Without any margin the same path has +591.5 ps, so it
+fails once the charged wires exceed that. With the wires of the first three
+layouts measured (margin 370.3 ps) the run passed with +53.5 ps on the same
+path. The parts of stage 3 are the same modules as those of stage 7 (only
+``jmd_lvl_cancel`` and ``jmd_bmrg`` take the stage), but the synthesis of
+stage 3 maps that logic into a slower netlist (+591.5 ps against +842.5 ps
+for stage 7). One fix in the RTL is a register on the ``rd2`` input of
+``jmd_lvl_metric``, which adds a cycle to every level stage. It was not made
+in this tree.
 
 The earlier run, with a margin of 668.6 ps taken as the largest drop from a
 part's synthesized to its routed setup slack, failed setup by 77.1 ps in

@@ -79,9 +79,10 @@ jobs at a time as `nproc` gives, unless `JOBS` is set, and prints the output of
 each job in one piece. The full-build harness library carries the coverage
 points, so `make coverage` reads the runs of `make test` instead of building
 and running the design again. On a clean clone with an empty HOME, `.ci/run`
-took 2,410 s with `JOBS=4` on the eight-core machine it was measured on,
-while four layout runs shared the machine. A machine with fewer cores runs fewer jobs at a time
-and takes longer (not measured). Other targets:
+took 2,422 s with `JOBS=3` on the eight-core machine it was measured on,
+while three layout runs and a whole-netlist timing run shared the machine. A
+machine with fewer cores runs fewer jobs at a time and takes longer (not
+measured). Other targets:
 
 | target | what it does |
 | --- | --- |
@@ -137,12 +138,12 @@ vector completions), the test says so in its output.
 | level stage latency (lvl and bmrg) | 18 cycles | 16 cycles (15 in the reduced build) | `test-lvl` |
 | fixed-point SER gap at SER 1e-2, 8 x 16, 64QAM, K 16, i.i.d. Rayleigh | 0.2 dB | 0.001 dB | `accuracy` |
 | the same on the coupled-beam channel of `doc/model.rst` | 0.2 dB | 0.001 dB | `accuracy` |
-| RTL line and branch coverage, top-level tests, and the test plan's cover points | 90%, every point | 98.85% lines, 99.01% branches, 9 of 9 points and 63 of 63 mode bins | `coverage` |
+| RTL line and branch coverage, top-level tests, and the test plan's cover points | 90%, every point | 98.97% lines, 99.11% branches, 9 of 9 points and 63 of 63 mode bins | `coverage` |
 | proofs at small sizes | every proof decided | 18 proofs, all unbounded (PDR or k-induction), see `doc/formal.rst` | `formal` |
 | deliberate one-line RTL faults of `dv/mutants/mutants.tsv` | 30 rows, each killed or shown equivalent, at most two waived | 30 rows: 26 killed (9 by an RTL assertion, 17 by a testbench check), M24 and M28 equivalent, M18 and M30 waived | `mutants` |
-| synthesis of the full build, every unit alone, slow corner, 400 MHz (see Implementation) | no negative setup slack, and every connection between units, chained through any feedthrough, fits the period | worst unit +467.2 ps (`jmd_sqrd`), 147 connections of which 31 chained through a feedthrough, none failing, worst +810.6 ps | `synth` |
-| layout of the reduced build part by part, 400 MHz, WC and BC (see Implementation) | every part: every net routed, no DRC, no negative setup or hold slack | 20 of 37 parts laid out, every one passing, worst WC setup +339.5 ps (`jmd_bmrg`) and BC hold +0.7 ps (`jmd_jobq`). 17 parts not laid out on this tree (see known issues) | `pnr` |
-| whole-netlist timing of the stitched reduced netlist, setup at WC and hold at BC, ideal clock, a wire margin from the port wires of the part layouts (see Implementation) | no negative setup or hold slack | not yet run with the margin from the port wires. With the earlier margin of 668.6 ps: setup -77.1 ps (level stage 3, `jmd_lvl_enumerate` to `jmd_lvl_metric`, +591.5 ps without the margin), hold -2.0 ps (`jmd_sqrd_job` into a `jmd_chst_qh_store` macro, before hold buffers) | `sta-reduced` |
+| synthesis of the full build, every unit alone, slow corner, 400 MHz (see Implementation) | no negative setup slack, and every connection between units, chained through any feedthrough, fits the period | worst unit +467.2 ps (`jmd_sqrd`), 147 connections of which 31 chained through a feedthrough, none failing, worst +810.6 ps. From one run on 15fd605, with `jmd_csr`, `jmd_ctx` and `jmd_jobq` synthesized again on this tree (+1414.1, +1744.1 and +1272.8 ps). The connections were not paired again after the quiesce fixes | `synth` |
+| layout of the reduced build part by part, 400 MHz, WC and BC (see Implementation) | every part: every net routed, no DRC, no negative setup or hold slack | 23 of 37 parts laid out, every one passing, worst WC setup +339.5 ps (`jmd_bmrg`) and worst hold +10.1 ps (`jmd_soft`, BC), `jmd_ingress` +528.8 ps WC setup. 14 parts not laid out on this tree (see known issues) | `pnr` |
+| whole-netlist timing of the stitched reduced netlist, setup at WC and hold at BC, ideal clock, a wire margin from the port wires of the part layouts (see Implementation) | no negative setup or hold slack | fails: with a margin of 689.1 ps (the largest port wires of five layouts plus 100 ps between parts) setup is -97.6 ps, and -265.3 ps with the charge for a part crossed unseen, on level stage 3 (`jmd_lvl_enumerate` into `jmd_lvl_metric`, +591.5 ps without the margin). Hold passes the budget rule: 512 crossing hold failures (-2.0 ps before hold buffers, `jmd_sqrd_job` into `jmd_chst_qh_store` macros) all launch at 48.0 ps or later against the 30 ps budget | `sta-reduced` |
 | gate level, reduced netlist synthesized by units and stitched (see Implementation) | one top-level test passes, control outputs known from X | the four units that drive control outputs pass from X alone on this tree's netlists (`gate-reset`). The whole netlist was not run to its end on this tree | `gate-reset`, `gate-smoke`, `gate-reset-top` |
 
 The scheduler's own testbench gives the same targets with behavioural
@@ -179,22 +180,24 @@ feature, with its reason.
   cycles after its pages were free with 8 contexts competing (median 8 to 10
   cycles), and 5 to 8 cycles with one context (`test-top-llr_egress_short`,
   seeds 1 to 3).
-- `make sta-reduced` now charges setup a margin built from the port wires
-  of the layouts (`make wire-share`), and judges crossing hold failures by
-  their launch arrival against the SDC's min input delay (see
-  Implementation). The wire figures in `syn/top_sta.tcl` are provisional.
-  They are the net delays of `jmd_sqrd_tree` alone, while the margin is to
-  be built from the full wires of `make wire-share` over every layout, and
-  the target has not been run on the stitched netlist with them. The earlier
-  run, with a margin of 668.6 ps from the largest drop from synthesized to
-  routed slack, failed setup on 58 endpoints in level stage 3 by up to
-  77.1 ps and hold by 2.0 ps on 640 flip-flop to macro paths of the netlist,
-  which has no hold buffers. No RTL was changed for either.
+- `make sta-reduced` fails setup. Each setup check is charged the largest
+  port wires measured by `make wire-share` on five layouts of this tree
+  (689.1 ps with the 100 ps between parts), and one more part crossing
+  (167.7 ps) because gates inside a split unit carry no part name. The
+  paths of level stage 3 from `jmd_lvl_enumerate` into the child-metric
+  multiply of `jmd_lvl_metric` then miss by 97.6 ps, and by 265.3 ps with
+  the extra crossing. They have +591.5 ps without wires, and the run passed
+  (+53.5 ps) with the wires of the first three layouts measured. The largest
+  wires come from nets that fan out to hundreds of registers, so the charge
+  is pessimistic for this path, but no run shows its real wires. A register
+  on the `rd2` input of `jmd_lvl_metric` would fix it at the cost of a cycle
+  in every level stage, and is not in this tree.
 - `make pnr` is incomplete, so the release check of the layout is not met,
-  and there is no release tag. 20 of the 37 parts are laid out and pass
-  (see Implementation). The other 17 have no layout on this tree, among them
-  `jmd_ingress`, whose run was stopped by the memory limit in detailed
-  routing.
+  and there is no release tag. 23 of the 37 parts are laid out on this tree
+  and pass (see Implementation). `jmd_egress_store` needs about 13 GB in
+  detailed routing and was stopped by the memory limit, and 13 other parts
+  (among them `jmd_csr` and `jmd_jobq`, changed by the quiesce fixes after
+  their earlier passing layouts) had not finished.
 - `make gate-smoke` and `make gate-reset-top` passed on the tree before the
   scheduler changes and the splits. On this tree's stitched netlist
   `make gate-reset-top` was stopped by the memory limit while the layouts
