@@ -314,6 +314,8 @@ cell counts here are those of the placed design.
 +--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
 | ``jmd_sqrd_matrix``            | 10,795 | 26.9%       | +1384.2 / +79.5 ps | +1844.9 / +39.5 ps | 0   | 0        | 15fd605 | ``pnr-jmd_sqrd_matrix``     |
 +--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
+| ``jmd_sqrd_operand``           | 10,357 | 5.6%        | +792.8 / +115.1 ps | +1515.7 / +64.5 ps | 0   | 0        | 15fd605 | ``pnr-jmd_sqrd_operand``    |
++--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
 
 Every run passes. The flow files of the layout mode (``syn/config.mk``,
 ``syn/constraint.sdc``, ``syn/flow.sh`` and ``syn/layout_check.tcl``) are
@@ -341,8 +343,8 @@ finished when these figures were taken, so they are not in the table. The
 parts without a layout on this tree are ``jmd_csr``, ``jmd_jobq``,
 ``jmd_egress_store``, ``jmd_egress_rsv``, ``jmd_chst_qh_store``,
 ``jmd_chst_soft_store``, ``jmd_rot_operand``, ``jmd_lvl_cancel``,
-``jmd_sqrd_job``, ``jmd_sqrd_tag``, ``jmd_sqrd_operand``,
-``jmd_sqrd_result``, ``jmd_sqrd_scalar`` and ``jmd_sqrd_wb``. The machine
+``jmd_sqrd_job``, ``jmd_sqrd_tag``, ``jmd_sqrd_result``, ``jmd_sqrd_scalar``
+and ``jmd_sqrd_wb``. The machine
 has 24 GB, and detailed routing takes about 10 GB for ``jmd_ingress`` and
 13 GB for ``jmd_egress_store``, so the parts ran two to four at a time.
 ``jmd_egress_store`` was stopped in detailed routing when the memory ran out
