@@ -417,7 +417,10 @@ registers) and 67.7 ps from an input to an output (``jmd_sqrd_load``). The
 margin is therefore 689.1 ps and a further crossing 167.7 ps. The largest
 figures come from nets with a fanout of hundreds of registers, so they
 overstate the wires of most crossing paths. Layouts finished later are not
-in these figures (see Port wires of the layouts).
+in these figures. ``jmd_ingress``, measured after the run, has a full wire
+of 475.7 ps from an input to a register (``i_ctx_flush[0]`` into its
+descriptor read registers), which would raise the margin to 876.6 ps and
+move every setup slack of the run down by 187.5 ps.
 
 Hold
 ~~~~

@@ -187,7 +187,9 @@ feature, with its reason.
   paths of level stage 3 from `jmd_lvl_enumerate` into the child-metric
   multiply of `jmd_lvl_metric` then miss by 97.6 ps, and by 265.3 ps with
   the extra crossing. They have +591.5 ps without wires, and the run passed
-  (+53.5 ps) with the wires of the first three layouts measured. The largest
+  (+53.5 ps) with the wires of the first three layouts measured.
+  `jmd_ingress`, measured after the run, would raise the margin by a further
+  187.5 ps (`i_ctx_flush[0]`, 475.7 ps from input to register). The largest
   wires come from nets that fan out to hundreds of registers, so the charge
   is pessimistic for this path, but no run shows its real wires. A register
   on the `rd2` input of `jmd_lvl_metric` would fix it at the cost of a cycle
