@@ -200,6 +200,16 @@ feature, with its reason.
   detailed routing and was stopped by the memory limit, and 12 other parts
   (among them `jmd_csr` and `jmd_jobq`, changed by the quiesce fixes after
   their earlier passing layouts) had not finished.
+- The full-build synthesis table is not from one `make synth` of this tree.
+  It comes from one run on 15fd605, with `jmd_csr`, `jmd_ctx` and `jmd_jobq`,
+  which the quiesce fixes changed, synthesized again on this tree in a run
+  stopped after them to leave the machine to the layouts. `syn/ports.py` was
+  not run again, so the new `jmd_csr` to `jmd_jobq` quiesce connection is
+  timed only by `make sta-reduced` in the reduced build.
+- `AXI_LIMIT` values of 4 to 8 never hold a read back. A context reads its
+  next descriptor only after its channel block has arrived, so no more than
+  three of its reads were ever counted at once (`test-top-limit_deep`), and
+  the specification does not state that maximum.
 - `make gate-smoke` and `make gate-reset-top` passed on the tree before the
   scheduler changes and the splits. On this tree's stitched netlist
   `make gate-reset-top` was stopped by the memory limit while the layouts
