@@ -293,9 +293,11 @@ Findings
      - minor
      - ``syn/ports.py`` chains a connection through each feedthrough and
        checks the sum against the period. ``make sta-reduced`` times the
-       stitched reduced netlist whole, with one wire margin.
+       stitched reduced netlist whole, with a wire margin measured on the
+       layouts' port paths (``make wire-share``).
      - ``make test-ports`` checks the chaining on hand-written logs and
-       passes. The results of both on this tree are in the README.
+       passes. ``make sta-reduced`` fails setup on level stage 3 with the
+       measured margin (see the README's known issues).
    * - 33
      - A ``CTRL`` write that sets ``QUIESCE`` takes effect in the cycle
        after it is performed, but ``jmd_axi_rd`` stopped taking reads only
