@@ -79,6 +79,22 @@ void restart_ctx(Harness &h, int ctx) {
   h.enable(ctx);
 }
 
+std::shared_ptr<WithholdToggle> toggle_withhold(Harness &h, const std::vector<int> &ctxs) {
+  auto toggle = std::make_shared<WithholdToggle>();
+  toggle->on.assign(h.num_ctx, false);
+  toggle->phase_end.assign(h.num_ctx, 0);
+  Harness *hp = &h;
+  h.env.every_cycle([hp, ctxs, toggle] {
+    Env &env = hp->env;
+    for (int c : ctxs) {
+      if (!toggle->on[c] || env.cycle() < toggle->phase_end[c]) continue;
+      hp->dec.withhold[c] = !hp->dec.withhold[c];
+      toggle->phase_end[c] = env.cycle() + (hp->dec.withhold[c] ? env.uniform(300, 3000) : env.uniform(50, 400));
+    }
+  });
+  return toggle;
+}
+
 namespace {
 
 // Steady-state rate from block completions: (cycles, vectors) between two completions

@@ -1,7 +1,9 @@
 // Test registry and helpers shared by the test files
 #pragma once
 #include <map>
+#include <memory>
 #include <string>
+#include <vector>
 
 #include "tb_harness.h"
 
@@ -25,5 +27,13 @@ uint32_t read_ctx(Harness &h, int ctx, uint32_t offset);
 void wait_pending_clear(Harness &h, int ctx);
 void clear_stats(Harness &h, int ctx);
 void restart_ctx(Harness &h, int ctx);
+
+// While `on` is set for it, the LLR sink of each listed context withholds for
+// 300 to 3,000 cycles, then grants for 50 to 400, switching at `phase_end`
+struct WithholdToggle {
+  std::vector<bool> on;
+  std::vector<long> phase_end;
+};
+std::shared_ptr<WithholdToggle> toggle_withhold(Harness &h, const std::vector<int> &ctxs);
 
 }  // namespace tb

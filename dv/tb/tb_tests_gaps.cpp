@@ -11,6 +11,7 @@
 #include <vector>
 
 #include "tb_latency.h"
+#include "tb_reads.h"
 #include "tb_tests.h"
 
 namespace tb {
@@ -20,9 +21,6 @@ using jmd::Mode;
 
 std::string ctx_name(int c) { return "ctx=" + std::to_string(c); }
 
-// The estimator places channel blocks of context c in the 4 GB window at 0x80_0000_0000 + (c << 32)
-constexpr uint64_t kChannelWindow = 0x8000000000ull;
-
 uint64_t channel_bytes(const Mode &m) { return (16 + 4 * uint64_t(m.nr * m.nt) + 15) & ~uint64_t(15); }
 
 int min_reserve(const Mode &m) { return (m.nt * m.bits_per_dim() + 15) / 16 + 1; }
@@ -31,82 +29,15 @@ void expect_stat(Harness &h, bool ok, const std::string &what) {
   if (!ok) h.env.fail("the stimulus missed its aim: " + what);
 }
 
-int owner_of(Harness &h, uint64_t addr) {
-  if (addr >= kChannelWindow) return int((addr - kChannelWindow) >> 32);
-  for (int c = 0; c < h.num_ctx; c++) {
-    const uint64_t base = h.est.ring_base(c);
-    if (base != 0 && addr >= base && addr < base + 16 * uint64_t(h.est.ring_entries(c))) return c;
-  }
-  return -1;
-}
-
-// ---------------------------------------------------------------------------
-// Every AR handshake and R beat at the ports
-
-struct Reads {
-  struct Read {
-    int ctx;
-    uint64_t addr;
-    int beats;
-    long handshake;
-    long last = -1;
-  };
-  std::vector<Read> log;
-  std::map<uint32_t, size_t> open;
-  std::vector<long> first_error;  // first error beat per context since it was last armed, -1 if none
-  long arready_low = 0;
-  long b_rise = -1;
-  bool b_was = false;
-
-  bool descriptor(const Read &r) const { return r.addr < kChannelWindow; }
-
-  // Reads of the context counting in cycle x, with each read taken in the
-  // cycle before its handshake (ARREADY high), leaving out read `skip`
-  int counting(int ctx, long x, size_t skip = SIZE_MAX) const {
-    int n = 0;
-    for (size_t j = 0; j < log.size(); j++) {
-      const Read &r = log[j];
-      if (j == skip || r.ctx != ctx || r.handshake - 1 > x) continue;
-      if (r.last < 0 || r.last >= x - 1) n++;
-    }
-    return n;
-  }
-};
-
-std::shared_ptr<Reads> watch_reads(Harness &h) {
-  auto reads = std::make_shared<Reads>();
-  reads->first_error.assign(h.num_ctx, -1);
-  Harness *hp = &h;
-  h.env.every_cycle([reads, hp] {
-    const Ports &p = hp->env.ports();
-    const long now = hp->env.cycle();
-    if (!p.rst_n) return;
-    if (p.s_bvalid && !reads->b_was) reads->b_rise = now;
-    reads->b_was = p.s_bvalid;
-    if (!p.m_arready) reads->arready_low++;
-    if (p.m_arvalid && p.m_arready) {
-      const int c = owner_of(*hp, p.m_araddr);
-      if (c < 0) hp->env.fail("read of " + hex(p.m_araddr) + " belongs to no context");
-      reads->open[p.m_arid] = reads->log.size();
-      reads->log.push_back(Reads::Read{c, p.m_araddr, int(p.m_arlen) + 1, now});
-    }
-    if (p.m_rvalid && p.m_rready) {
-      auto it = reads->open.find(p.m_rid);
-      if (it == reads->open.end()) hp->env.fail("R beat of ID " + std::to_string(p.m_rid) + " with no read open");
-      Reads::Read &r = reads->log[it->second];
-      if (p.m_rresp >= 2 && reads->first_error[r.ctx] < 0) reads->first_error[r.ctx] = now;
-      if (p.m_rlast) {
-        r.last = now;
-        reads->open.erase(it);
-      }
-    }
-  });
-  return reads;
-}
-
-// Cycle in which the register write just done took effect (its first BVALID cycle)
-long write_effect(Harness &h, const Reads &reads) {
-  return h.env.ports().s_bvalid && !reads.b_was ? h.env.cycle() : reads.b_rise;
+// The victim's reads end, then it is reset, its error record cleared and it is enabled again
+void recover_victim(Harness &h, ReadLog &log, int v) {
+  h.chan.discard(v);
+  h.env.wait_until([&] { return h.memory.outstanding(v) == 0; }, 20000, "the victim's reads to end");
+  h.memory.clear_errors();
+  h.reset_ctx(v, true);
+  log.first_error[v] = -1;
+  clear_stats(h, v);
+  h.enable(v);
 }
 
 // Register reads of one address back to back, each with the cycle it sampled
@@ -153,7 +84,7 @@ void test_err_draining(Harness &h) {
   const int v = 1;
   h.dec.window[v] = 8;
   h.start();
-  auto reads = watch_reads(h);
+  auto log = watch_reads(h);
   Memory &mem = h.memory;
   mem.latency_min = 2;
   mem.latency_max = 60;
@@ -229,15 +160,15 @@ void test_err_draining(Harness &h) {
     h.sb.allow_drop(v);
     mem.inject_error(at, 16, resp);
     h.env.wait_until([&] {
-      for (const auto &o : reads->open)
-        if (reads->log[o.second].addr == held_addr) return true;
+      for (const auto &o : log->open)
+        if (log->reads[o.second].addr == held_addr) return true;
       return false;
     }, 20000, "the held read of the victim");
     h.env.run(h.env.uniform(0, 40));
 
     // DRAIN, checked to hold
     h.regs.write(base + reg::kCtxCmd, reg::kCmdDrain);
-    const long drain_at = write_effect(h, *reads);
+    const long drain_at = write_effect(h, *log);
     h.env.run(h.env.uniform(100, 600));
     if (kind == 4) {
       const long beats_before = h.dec.beats[v];
@@ -254,11 +185,11 @@ void test_err_draining(Harness &h) {
       h.env.fail(ctx_name(v) + ": CTX_STATE " + std::to_string(draining) + " with block A waiting for LLR credits, expected DRAINING");
 
     // The error while DRAINING
-    reads->first_error[v] = -1;
+    log->first_error[v] = -1;
     irq_rise = -1;
     holding = false;
-    h.env.wait_until([&] { return reads->first_error[v] >= 0; }, 20000, "the error beat of the victim");
-    const long t = reads->first_error[v];
+    h.env.wait_until([&] { return log->first_error[v] >= 0; }, 20000, "the error beat of the victim");
+    const long t = log->first_error[v];
     h.wait_state(v, reg::kFaulted, 20000);
     h.expect_reg(base + reg::kFault, reg::kFaultAxi, ctx_name(v) + " FAULT after an " + what + " while DRAINING");
     h.expect_reg(base + reg::kEvent, reg::kEvtFault, ctx_name(v) + " EVENT after an " + what + " while DRAINING");
@@ -281,12 +212,12 @@ void test_err_draining(Harness &h) {
       if (x >= irq_rise)
         h.env.fail(ctx_name(v) + ": vector issued at cycle " + std::to_string(x) + ", after the fault (o_irq rose at " +
                    std::to_string(irq_rise) + ")");
-    for (const Reads::Read &x : reads->log) {
+    for (const ReadLog::Read &x : log->reads) {
       if (x.ctx != v || x.handshake <= drain_at) continue;
       if (x.handshake > t + 3)
         h.env.fail(ctx_name(v) + ": read of " + hex(x.addr) + " handshaken at t+" + std::to_string(x.handshake - t) +
                    ", so taken after t+2 for its error beat at t = " + std::to_string(t));
-      if (reads->descriptor(x))
+      if (log->descriptor(x))
         h.env.fail(ctx_name(v) + ": descriptor read of " + hex(x.addr) + " handshaken at cycle " + std::to_string(x.handshake) +
                    ", while DRAINING from cycle " + std::to_string(drain_at));
       channel_reads_draining++;
@@ -296,13 +227,7 @@ void test_err_draining(Harness &h) {
            std::to_string(h.dec.beats[v] - beats_before) + " beats left after the fault");
 
     // Reset and a block in the victim's mode
-    h.chan.discard(v);
-    h.env.wait_until([&] { return mem.outstanding(v) == 0; }, 20000, "the victim's reads to end");
-    mem.clear_errors();
-    h.reset_ctx(v, true);
-    reads->first_error[v] = -1;
-    clear_stats(h, v);
-    h.enable(v);
+    recover_victim(h, *log, v);
     h.send(v, h.env.uniform(5, 30), random_channel(h));
   }
   feeding = false;
@@ -311,7 +236,7 @@ void test_err_draining(Harness &h) {
   h.finish_clean(ctxs);
   h.info("err_draining: 10 faults while DRAINING; " + std::to_string(channel_reads_draining) +
          " channel reads of the victim handshaken during its drains, no descriptor read");
-  if (reads->arready_low > 0) h.env.fail("ARREADY was low, so the cut-off check does not apply");
+  if (log->arready_low > 0) h.env.fail("ARREADY was low, so the cut-off check does not apply");
 }
 
 // ---------------------------------------------------------------------------
@@ -329,7 +254,7 @@ void test_err_draining(Harness &h) {
 
 void test_err_cutoff(Harness &h) {
   h.start();
-  auto reads = watch_reads(h);
+  auto log = watch_reads(h);
   auto poll = poll_register(h);
   Memory &mem = h.memory;
   mem.latency_min = mem.latency_max = 1;
@@ -395,13 +320,13 @@ void test_err_cutoff(Harness &h) {
   };
   // Handshake of the victim's channel read of the first block, -1 if none
   auto channel_handshake = [&](const Round &r, long from) {
-    for (const Reads::Read &x : reads->log)
+    for (const ReadLog::Read &x : log->reads)
       if (x.ctx == v && x.addr == r.c1 && x.handshake >= from) return x.handshake;
     return -1L;
   };
   // No AR handshake and no R beat of another context between the cycles
   auto undisturbed = [&](long from, long to) {
-    for (const Reads::Read &x : reads->log)
+    for (const ReadLog::Read &x : log->reads)
       if (x.ctx != v && ((x.handshake >= from && x.handshake <= to) || (x.last >= from && x.last <= to))) return false;
     return true;
   };
@@ -416,8 +341,8 @@ void test_err_cutoff(Harness &h) {
     h.env.run(60);
     const long hs = channel_handshake(r, r.s);
     if (hs < 0) h.env.fail(ctx_name(v) + ": no channel read within 50 cycles of its descriptor");
-    const Reads::Read *d1 = nullptr;
-    for (const Reads::Read &x : reads->log)
+    const ReadLog::Read *d1 = nullptr;
+    for (const ReadLog::Read &x : log->reads)
       if (x.ctx == v && x.addr == r.d1 && x.last >= r.s) d1 = &x;
     if (!d1 || d1->last != r.s) h.env.fail("the first descriptor read was not answered in its release cycle");
     spans.insert(hs - 1 - r.s);
@@ -460,12 +385,12 @@ void test_err_cutoff(Harness &h) {
       watch_irq = false;
 
       const std::string what = "k=" + std::to_string(k) + " (" + (resp == 2 ? "SLVERR" : "DECERR") + ")";
-      const bool on_plan = reads->first_error[v] == r.t && undisturbed(std::min(r.s, r.t) - 2, std::max(r.s, r.t) + span + 4);
+      const bool on_plan = log->first_error[v] == r.t && undisturbed(std::min(r.s, r.t) - 2, std::max(r.s, r.t) + span + 4);
       const long hs = channel_handshake(r, std::min(r.s, r.t));
       const long due = r.t + k;
 
       // Every read of the victim after its error: none taken after t + 2
-      for (const Reads::Read &x : reads->log)
+      for (const ReadLog::Read &x : log->reads)
         if (x.ctx == v && x.handshake > r.t + 3)
           h.env.fail(ctx_name(v) + ", " + what + ": read of " + hex(x.addr) + " handshaken at t+" +
                      std::to_string(x.handshake - r.t) + " with ARREADY high, so taken after t+2 for its error beat at t = " +
@@ -507,13 +432,7 @@ void test_err_cutoff(Harness &h) {
 
       // Recovery: every read of the victim ends, then it is reset and runs a block
       holding = false;
-      h.chan.discard(v);
-      h.env.wait_until([&] { return mem.outstanding(v) == 0; }, 20000, "the victim's reads to end");
-      mem.clear_errors();
-      h.reset_ctx(v, true);
-      reads->first_error[v] = -1;
-      clear_stats(h, v);
-      h.enable(v);
+      recover_victim(h, *log, v);
       for (int c : others) h.expect_reg(reg::ctx(c, reg::kFault), 0, ctx_name(c) + " FAULT beside the victim");
     }
 
@@ -528,7 +447,7 @@ void test_err_cutoff(Harness &h) {
   mem.held = nullptr;
   h.send(v, 10, random_channel(h));
   h.finish_clean(ctxs);
-  if (reads->arready_low > 0) h.env.fail("ARREADY was low, so the cycle checks do not apply");
+  if (log->arready_low > 0) h.env.fail("ARREADY was low, so the cycle checks do not apply");
 }
 
 // ---------------------------------------------------------------------------
@@ -544,7 +463,7 @@ void test_err_cutoff(Harness &h) {
 
 void test_limit_deep(Harness &h) {
   h.start();
-  auto reads = watch_reads(h);
+  auto log = watch_reads(h);
   Memory &mem = h.memory;
   mem.latency_min = 1;
   mem.latency_max = 600;
@@ -581,13 +500,13 @@ void test_limit_deep(Harness &h) {
         const int value = n * phase + c + 1;
         mem.limit[c] = std::max(mem.limit[c], value);
         h.regs.write(reg::ctx(c, reg::kAxiLimit), uint32_t(value));
-        limits[c].push_back({reads->b_rise, value});
+        limits[c].push_back({log->b_rise, value});
       }
     h.env.run(h.num_ctx >= 8 ? 25000 : 30000);
   }
   feeding = false;
   h.finish_clean(ctxs);
-  if (reads->arready_low > 0) h.env.fail("ARREADY was low, so the cycle checks do not apply");
+  if (log->arready_low > 0) h.env.fail("ARREADY was low, so the cycle checks do not apply");
 
   // Per limit: reads, the most counting when one was taken, reads taken in the first cycle allowed
   struct Tally {
@@ -595,11 +514,11 @@ void test_limit_deep(Harness &h) {
     int most = 0;
   };
   std::map<int, Tally> tally;
-  for (size_t i = 0; i < reads->log.size(); i++) {
-    const Reads::Read &r = reads->log[i];
+  for (size_t i = 0; i < log->reads.size(); i++) {
+    const ReadLog::Read &r = log->reads[i];
     const long taken = r.handshake - 1;
     const int limit = limit_at(r.ctx, taken);
-    const int count = reads->counting(r.ctx, taken, i);
+    const int count = log->counting(r.ctx, taken, i);
     if (count >= limit)
       h.env.fail(ctx_name(r.ctx) + ": read of " + hex(r.addr) + " handshaken at cycle " + std::to_string(r.handshake) +
                  ", so taken at " + std::to_string(taken) + " with " + std::to_string(count) +
@@ -609,7 +528,7 @@ void test_limit_deep(Harness &h) {
     Tally &t = tally[limit];
     t.reads++;
     t.most = std::max(t.most, count + 1);
-    t.held_back += reads->counting(r.ctx, taken - 1, i) >= limit;
+    t.held_back += log->counting(r.ctx, taken - 1, i) >= limit;
   }
   std::string text;
   for (const auto &e : tally)
@@ -889,16 +808,8 @@ void test_egress_shared(Harness &h) {
     }
   });
 
-  // Each sink withholds for 300 to 3,000 cycles, then grants for 50 to 400
-  std::vector<long> phase_end(h.num_ctx, 0);
-  std::vector<bool> toggling(h.num_ctx, false);
-  env.every_cycle([&] {
-    for (int c : active) {
-      if (!toggling[c] || env.cycle() < phase_end[c]) continue;
-      h.dec.withhold[c] = !h.dec.withhold[c];
-      phase_end[c] = env.cycle() + (h.dec.withhold[c] ? env.uniform(300, 3000) : env.uniform(50, 400));
-    }
-  });
+  // Each sink withholds and grants in turn
+  auto toggle = toggle_withhold(h, active);
 
   auto report = [&](const std::string &label, const std::vector<int> &which) {
     std::vector<long> delay;
@@ -931,15 +842,15 @@ void test_egress_shared(Harness &h) {
 
   // Phase 1: every context competes, every sink withholds at first and then now and then
   for (int c : active) {
-    toggling[c] = true;
+    toggle->on[c] = true;
     h.dec.withhold[c] = true;
-    phase_end[c] = env.cycle() + env.uniform(1000, 3000);
+    toggle->phase_end[c] = env.cycle() + env.uniform(1000, 3000);
   }
   for (int k = 0; k < 10; k++)
     for (int c : active) send(c, h.env.uniform(8, 150));
   h.wait_done(3000000, "the blocks of the competing phase");
   for (int c : active) {
-    toggling[c] = false;
+    toggle->on[c] = false;
     h.dec.withhold[c] = false;
   }
   const size_t waited = report("all contexts competing", active);
@@ -960,14 +871,14 @@ void test_egress_shared(Harness &h) {
   h.env.wait_until([&] { return shared_sum(-1, false) >= pool; }, 200000, "the withholding contexts to take the pool");
   space[hungry].starved = 0;
   for (int c : {lean, hungry}) {
-    toggling[c] = true;
-    phase_end[c] = env.cycle();
+    toggle->on[c] = true;
+    toggle->phase_end[c] = env.cycle();
   }
   for (int k = 0; k < 4; k++)
     for (int c : {lean, hungry}) send(c, h.env.uniform(40, 100));
   h.env.wait_until([&] { return h.sb.pending(lean) == 0 && h.sb.pending(hungry) == 0; }, 400000,
                    "the contexts without shared pages to finish their blocks on their reserves");
-  for (int c : {lean, hungry}) toggling[c] = false;
+  for (int c : {lean, hungry}) toggle->on[c] = false;
   expect_stat(h, space[hungry].starved > 0, ctx_name(hungry) + " never waited for a shared page of the taken pool");
   h.info("egress_shared: " + ctx_name(hungry) + "'s next group was short of a shared page held by the withholding contexts in " +
          std::to_string(space[hungry].starved) + " cycles");

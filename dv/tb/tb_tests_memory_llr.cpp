@@ -7,6 +7,7 @@
 #include <vector>
 
 #include "tb_latency.h"
+#include "tb_reads.h"
 #include "tb_tests.h"
 
 namespace tb {
@@ -16,49 +17,18 @@ using jmd::Mode;
 
 std::string ctx_name(int c) { return "ctx=" + std::to_string(c); }
 
-// The estimator places channel blocks of context c in the 4 GB window at 0x80_0000_0000 + (c << 32)
-constexpr uint64_t kChannelWindow = 0x8000000000ull;
-
 uint64_t channel_bytes(const Mode &m) { return (16 + 4 * uint64_t(m.nr * m.nt) + 15) & ~uint64_t(15); }
 
 int min_reserve(const Mode &m) { return (m.nt * m.bits_per_dim() + 15) / 16 + 1; }
 
-int owner_of(Harness &h, uint64_t addr) {
-  if (addr >= kChannelWindow) return int((addr - kChannelWindow) >> 32);
-  for (int c = 0; c < h.num_ctx; c++) {
-    const uint64_t base = h.est.ring_base(c);
-    if (base != 0 && addr >= base && addr < base + 16 * uint64_t(h.est.ring_entries(c))) return c;
-  }
-  return -1;
-}
-
 // ---------------------------------------------------------------------------
-// Every AR handshake and R beat at the ports, for checks made after the run
+// Read log with the AXI_LIMIT values in force and the quiet windows after error beats
 
-struct ReadLog {
-  struct Read {
-    int ctx;
-    uint64_t addr;
-    int beats;
-    uint32_t id;
-    long handshake;
-    long last = -1;
-    int got = 0;
-    bool error = false;
-  };
-  std::vector<Read> reads;
-  std::map<uint32_t, size_t> open;
+struct LimitLog : ReadLog {
   // AXI_LIMIT in force per context: (first cycle, value)
   std::vector<std::vector<std::pair<long, int>>> limits;
-  // First error beat per context, and the cycle from which its reads may start again
-  std::vector<long> error_at;
-  std::vector<int> error_open;  // reads of the context open when its error beat came, that one included
   std::vector<std::pair<long, long>> quiet;  // per context (error cycle, re-enable cycle), filled by close()
   std::vector<int> quiet_ctx;
-  long arready_low = 0;
-  long first_low = -1;
-  long b_rise = -1;
-  bool b_was = false;
 
   int limit_at(int ctx, long cycle) const {
     int value = 2;
@@ -68,75 +38,23 @@ struct ReadLog {
   }
   // The context's error window ends where it is enabled again
   void close(int ctx, long cycle) {
-    if (error_at[ctx] >= 0) {
-      quiet.push_back({error_at[ctx], cycle});
+    if (first_error[ctx] >= 0) {
+      quiet.push_back({first_error[ctx], cycle});
       quiet_ctx.push_back(ctx);
     }
-    error_at[ctx] = -1;
-  }
-  // Reads of the context counting at cycle x, leaving out read `skip`
-  int counting(int ctx, long x, size_t skip) const {
-    int n = 0;
-    for (size_t j = 0; j < reads.size(); j++) {
-      const Read &r = reads[j];
-      if (j == skip || r.ctx != ctx || r.handshake > x + 1) continue;
-      if (r.last < 0 || r.last >= x - 1) n++;
-    }
-    return n;
+    first_error[ctx] = -1;
   }
 };
 
-std::shared_ptr<ReadLog> watch_reads(Harness &h) {
-  auto log = std::make_shared<ReadLog>();
+std::shared_ptr<LimitLog> watch_limited_reads(Harness &h) {
+  auto log = std::make_shared<LimitLog>();
   log->limits.resize(h.num_ctx);
-  log->error_at.assign(h.num_ctx, -1);
-  log->error_open.assign(h.num_ctx, 0);
-  Harness *hp = &h;
-  h.env.every_cycle([log, hp] {
-    const Ports &p = hp->env.ports();
-    const long now = hp->env.cycle();
-    if (!p.rst_n) return;
-    if (p.s_bvalid && !log->b_was) log->b_rise = now;
-    log->b_was = p.s_bvalid;
-    if (!p.m_arready) {
-      if (log->first_low < 0) log->first_low = now;
-      log->arready_low++;
-    }
-    if (p.m_arvalid && p.m_arready) {
-      const int c = owner_of(*hp, p.m_araddr);
-      if (c < 0) hp->env.fail("read of " + hex(p.m_araddr) + " belongs to no context");
-      log->open[p.m_arid] = log->reads.size();
-      log->reads.push_back(ReadLog::Read{c, p.m_araddr, int(p.m_arlen) + 1, p.m_arid, now});
-    }
-    if (p.m_rvalid && p.m_rready) {
-      auto it = log->open.find(p.m_rid);
-      if (it == log->open.end()) hp->env.fail("R beat of ID " + std::to_string(p.m_rid) + " with no read open");
-      ReadLog::Read &r = log->reads[it->second];
-      r.got++;
-      if (p.m_rresp >= 2) {
-        r.error = true;
-        if (log->error_at[r.ctx] < 0) {
-          log->error_at[r.ctx] = now;
-          log->error_open[r.ctx] = 0;
-          for (const auto &o : log->open) log->error_open[r.ctx] += log->reads[o.second].ctx == r.ctx;
-        }
-      }
-      if (p.m_rlast) {
-        r.last = now;
-        log->open.erase(it);
-      }
-    }
-  });
+  watch_reads(h, log);
   return log;
 }
 
-// Cycle in which the last register write took effect (its first BVALID cycle)
-long write_effect(Harness &h, const ReadLog &log) {
-  return h.env.ports().s_bvalid && !log.b_was ? h.env.cycle() : log.b_rise;
-}
-
 // AXI_LIMIT written while traffic runs; the log learns the cycle it took effect
-void set_limit(Harness &h, ReadLog &log, int ctx, int value) {
+void set_limit(Harness &h, LimitLog &log, int ctx, int value) {
   h.regs.write(reg::ctx(ctx, reg::kAxiLimit), uint32_t(value));
   const long effect = log.b_rise;
   log.limits[ctx].push_back({effect, value});
@@ -146,10 +64,10 @@ void set_limit(Harness &h, ReadLog &log, int ctx, int value) {
 // With ARREADY held high a read is taken in the cycle before its handshake,
 // and it may be taken only while fewer than AXI_LIMIT reads of its context
 // count. Returns the reads taken at the first cycle the limit allowed.
-long check_limits(Harness &h, const ReadLog &log, long from_cycle, long to_cycle = -1) {
+long check_limits(Harness &h, const LimitLog &log, long from_cycle, long to_cycle = -1) {
   long earliest = 0;
   for (size_t i = 0; i < log.reads.size(); i++) {
-    const ReadLog::Read &r = log.reads[i];
+    const LimitLog::Read &r = log.reads[i];
     if (r.handshake < from_cycle || (to_cycle >= 0 && r.handshake >= to_cycle)) continue;
     const long taken = r.handshake - 1;
     const int limit = log.limit_at(r.ctx, taken);
@@ -165,12 +83,12 @@ long check_limits(Harness &h, const ReadLog &log, long from_cycle, long to_cycle
 
 // No read of a context is taken after cycle t+2 for an error beat in t.
 // Returns the latest handshake after an error beat, in cycles from it.
-long check_cutoff(Harness &h, const ReadLog &log) {
+long check_cutoff(Harness &h, const LimitLog &log) {
   long latest = -1;
   for (size_t q = 0; q < log.quiet.size(); q++) {
     const int c = log.quiet_ctx[q];
     const long t = log.quiet[q].first, until = log.quiet[q].second;
-    for (const ReadLog::Read &r : log.reads) {
+    for (const LimitLog::Read &r : log.reads) {
       if (r.ctx == c && r.handshake > t && r.handshake < until) latest = std::max(latest, r.handshake - t);
       if (r.ctx == c && r.handshake > t + 3 && r.handshake < until)
         h.env.fail(ctx_name(c) + ": read of " + hex(r.addr) + " handshaken at cycle " + std::to_string(r.handshake) +
@@ -187,12 +105,12 @@ struct Extent {
   int ctx;
 };
 
-void check_channel_reads(Harness &h, const ReadLog &log, const std::vector<Extent> &blocks, long &split_blocks) {
+void check_channel_reads(Harness &h, const LimitLog &log, const std::vector<Extent> &blocks, long &split_blocks) {
   std::map<uint64_t, Extent> by_start;
   for (const Extent &e : blocks) by_start[e.start] = e;
   std::map<uint64_t, std::vector<bool>> seen;
   std::map<uint64_t, int> pieces;
-  for (const ReadLog::Read &r : log.reads) {
+  for (const LimitLog::Read &r : log.reads) {
     if (r.addr < kChannelWindow) continue;
     auto it = by_start.upper_bound(r.addr);
     if (it == by_start.begin()) continue;
@@ -233,7 +151,7 @@ void expect_stat(Harness &h, bool ok, const std::string &what) {
 
 void test_mem_adversary(Harness &h) {
   h.start();
-  auto log = watch_reads(h);
+  auto log = watch_limited_reads(h);
   Memory &mem = h.memory;
   mem.latency_min = 1;
   mem.latency_max = 400;
@@ -283,7 +201,7 @@ void test_mem_adversary(Harness &h) {
 
 void test_mem_4k_align(Harness &h) {
   h.start();
-  auto log = watch_reads(h);
+  auto log = watch_limited_reads(h);
   h.memory.latency_max = 60;
   const jmd::Build &b = h.build;
   std::vector<Mode> modes = {make_mode(4, 2, 0, 4), make_mode(5, 3, 1, 4), make_mode(std::min(8, b.nr_max), 4, 2, 4),
@@ -330,7 +248,7 @@ void test_mem_4k_align(Harness &h) {
 
 void test_mem_limit(Harness &h) {
   h.start();
-  auto log = watch_reads(h);
+  auto log = watch_limited_reads(h);
   Memory &mem = h.memory;
   mem.latency_min = 1;
   mem.latency_max = 40;
@@ -396,7 +314,7 @@ void test_mem_limit(Harness &h) {
 
 void test_mem_err_beats(Harness &h) {
   h.start();
-  auto log = watch_reads(h);
+  auto log = watch_limited_reads(h);
   Memory &mem = h.memory;
   mem.latency_min = 1;
   mem.latency_max = 120;
@@ -469,7 +387,7 @@ void test_mem_err_beats(Harness &h) {
       mem.inject_error(at, 16, resp);
       h.est.hold[victim] = false;
 
-      h.env.wait_until([&] { return log->error_at[victim] >= 0; }, 50000, "the error beat of " + ctx_name(victim));
+      h.env.wait_until([&] { return log->first_error[victim] >= 0; }, 50000, "the error beat of " + ctx_name(victim));
       h.wait_state(victim, reg::kFaulted, 20000);
       const uint32_t fault = read_ctx(h, victim, reg::kFault);
       if (fault != reg::kFaultAxi)
@@ -483,7 +401,7 @@ void test_mem_err_beats(Harness &h) {
         }
       h.expect_reg(reg::kIrqStatus, 1u << victim, "IRQ_STATUS after the error of " + ctx_name(victim));
       h.info("err_beats: " + std::string(resp == 2 ? "SLVERR" : "DECERR") + " on the " + where_names[where] + " of " +
-             ctx_name(victim) + " at cycle " + std::to_string(log->error_at[victim]) + " with " +
+             ctx_name(victim) + " at cycle " + std::to_string(log->first_error[victim]) + " with " +
              std::to_string(log->error_open[victim]) + " of its reads open");
 
       // The victim's reads drain, then it is reset and runs again
@@ -518,10 +436,10 @@ void test_mem_err_beats(Harness &h) {
   }
   uint64_t waiting_addr = h.env.ports().m_araddr;
   if (waiting) {
-    for (const ReadLog::Read &r : log->reads)
+    for (const LimitLog::Read &r : log->reads)
       if (r.ctx == victim && r.last < 0) mem.inject_error(r.addr, 16 * uint64_t(r.beats), 2);
     mem.hold[victim] = false;
-    h.env.wait_until([&] { return log->error_at[victim] >= 0; }, 20000, "the error beat of the victim");
+    h.env.wait_until([&] { return log->first_error[victim] >= 0; }, 20000, "the error beat of the victim");
     h.env.run(300);
     if (!h.env.ports().m_arvalid || h.env.ports().m_araddr != waiting_addr)
       h.env.fail(ctx_name(victim) + ": its read of " + hex(waiting_addr) + " waiting on ARREADY was withdrawn after its error");
@@ -530,7 +448,7 @@ void test_mem_err_beats(Harness &h) {
     h.expect_reg(reg::ctx(victim, reg::kFault), reg::kFaultAxi, ctx_name(victim) + " FAULT after an error with a read waiting on AR");
     h.env.wait_until([&] { return mem.outstanding(victim) == 0; }, 20000, "the victim's reads to end");
     bool accepted = false;
-    for (const ReadLog::Read &r : log->reads) accepted |= r.ctx == victim && r.addr == waiting_addr && r.handshake > stall_from;
+    for (const LimitLog::Read &r : log->reads) accepted |= r.ctx == victim && r.addr == waiting_addr && r.handshake > stall_from;
     if (!accepted) h.env.fail(ctx_name(victim) + ": the read waiting on ARREADY was never accepted");
     h.info("err_beats: error answer while a read of " + ctx_name(victim) + " at " + hex(waiting_addr) +
            " waited on ARREADY: it stayed presented and was accepted when ARREADY rose");
@@ -548,7 +466,7 @@ void test_mem_err_beats(Harness &h) {
     clear_stats(h, victim);
     h.enable(victim);
   }
-  log->error_at[victim] = -1;
+  log->first_error[victim] = -1;
 
   victim = -1;
   feeding = false;
@@ -1051,17 +969,8 @@ void test_llr_egress_short(Harness &h) {
     if (++t.beats % 2 == 0) t.freed.push_back(env.cycle());
   });
 
-  // Each sink withholds for 300 to 3,000 cycles, then grants for 50 to 400
-  std::vector<long> phase_end(h.num_ctx, 0);
-  std::vector<bool> active(h.num_ctx, false);
-  env.every_cycle([&] {
-    for (int c : ctxs) {
-      if (!active[c]) continue;
-      if (env.cycle() < phase_end[c]) continue;
-      h.dec.withhold[c] = !h.dec.withhold[c];
-      phase_end[c] = env.cycle() + (h.dec.withhold[c] ? env.uniform(300, 3000) : env.uniform(50, 400));
-    }
-  });
+  // Each sink withholds and grants in turn
+  auto toggle = toggle_withhold(h, ctxs);
 
   auto phase = [&](const std::vector<int> &run, int blocks, const char *label) {
     for (int c : ctxs) {
@@ -1070,7 +979,7 @@ void test_llr_egress_short(Harness &h) {
       track[c].delay_block_first.clear();
       track[c].page_early = track[c].unconstrained = 0;
     }
-    for (int c : run) active[c] = true;
+    for (int c : run) toggle->on[c] = true;
     // Blocks of whole groups, so that every word holds two full beats
     for (int k = 0; k < blocks; k++)
       for (int c : run) {
@@ -1082,7 +991,7 @@ void test_llr_egress_short(Harness &h) {
     h.wait_done(2000000, std::string("the blocks of the ") + label + " phase");
     measuring = false;
     for (int c : run) {
-      active[c] = false;
+      toggle->on[c] = false;
       h.dec.withhold[c] = false;
     }
     std::vector<long> word, page, opening;

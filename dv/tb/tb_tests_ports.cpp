@@ -3,6 +3,7 @@
 #include <cstdio>
 #include <memory>
 
+#include "tb_reads.h"
 #include "tb_tests.h"
 
 namespace tb {
@@ -11,18 +12,6 @@ namespace {
 using jmd::Mode;
 
 std::string ctx_name(int c) { return "ctx=" + std::to_string(c); }
-
-// The estimator places channel blocks of context c in the 4 GB window at 0x80_0000_0000 + (c << 32)
-constexpr uint64_t kChannelWindow = 0x8000000000ull;
-
-int read_owner(Harness &h, uint64_t addr) {
-  if (addr >= kChannelWindow) return int((addr - kChannelWindow) >> 32);
-  for (int c = 0; c < h.num_ctx; c++) {
-    const uint64_t base = h.est.ring_base(c);
-    if (base != 0 && addr >= base && addr < base + 16 * uint64_t(h.est.ring_entries(c))) return c;
-  }
-  return -1;
-}
 
 int words_of(const Mode &m, int vectors) { return (vectors * m.llrs_per_vector() + 31) / 32; }
 
@@ -306,7 +295,7 @@ void test_ports_axi_resp(Harness &h) {
     const Ports &p = h.env.ports();
     if (!p.rst_n) return;
     if (p.m_arvalid && !ar_waiting) {
-      const int owner = read_owner(h, p.m_araddr);
+      const int owner = owner_of(h, p.m_araddr);
       if (owner >= 0 && owner < h.num_ctx) presented[owner].push_back(h.env.cycle());
     }
     ar_waiting = p.m_arvalid && !p.m_arready;

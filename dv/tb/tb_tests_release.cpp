@@ -5,6 +5,7 @@
 #include <functional>
 #include <memory>
 
+#include "tb_reads.h"
 #include "tb_tests.h"
 
 namespace tb {
@@ -15,33 +16,21 @@ using jmd::Mode;
 
 std::string ctx_name(int c) { return "ctx=" + std::to_string(c); }
 
-// The estimator places channel blocks of context c in the 4 GB window at 0x80_0000_0000 + (c << 32)
-constexpr uint64_t kChannelWindow = 0x8000000000ull;
-
-int read_owner(Harness &h, uint64_t addr) {
-  if (addr >= kChannelWindow) return int((addr - kChannelWindow) >> 32);
-  for (int c = 0; c < h.num_ctx; c++) {
-    const uint64_t base = h.est.ring_base(c);
-    if (base != 0 && addr >= base && addr < base + 16 * uint64_t(h.est.ring_entries(c))) return c;
-  }
-  return -1;
-}
-
 // Read addresses accepted on AR, by context
-struct ReadLog {
-  explicit ReadLog(int n) : reads(n, 0), ring_reads(n, 0), last(n, -1) {}
+struct ReadCount {
+  explicit ReadCount(int n) : reads(n, 0), ring_reads(n, 0), last(n, -1) {}
   std::vector<long> reads;
   std::vector<long> ring_reads;
   std::vector<long> last;
 };
 
-std::shared_ptr<ReadLog> watch_reads(Harness &h) {
-  auto log = std::make_shared<ReadLog>(h.num_ctx);
+std::shared_ptr<ReadCount> watch_read_counts(Harness &h) {
+  auto log = std::make_shared<ReadCount>(h.num_ctx);
   Harness *hp = &h;
   h.env.every_cycle([log, hp] {
     const Ports &p = hp->env.ports();
     if (!p.rst_n || !p.m_arvalid || !p.m_arready) return;
-    const int c = read_owner(*hp, p.m_araddr);
+    const int c = owner_of(*hp, p.m_araddr);
     if (c < 0 || c >= hp->num_ctx) return;
     log->reads[c]++;
     log->last[c] = hp->env.cycle();
@@ -61,7 +50,7 @@ void expect_fault(Harness &h, int ctx, uint32_t cause) {
 }
 
 // Runs a while and fails if the context issued a read in that time
-void expect_no_reads(Harness &h, const ReadLog &log, int ctx, long cycles, const std::string &why) {
+void expect_no_reads(Harness &h, const ReadCount &log, int ctx, long cycles, const std::string &why) {
   const long before = log.reads[ctx];
   h.env.run(cycles);
   if (log.reads[ctx] != before)
@@ -158,7 +147,7 @@ void keep_busy(Harness &h, const std::vector<int> &ctxs, bool &on) {
 // background traffic on all but the victim until finish
 struct VictimRun {
   VictimRun(Harness &harness, int victim, const std::function<CtxSetup(int)> &setup_for)
-      : h(harness), log(watch_reads(harness)) {
+      : h(harness), log(watch_read_counts(harness)) {
     for (int c = 0; c < std::min(h.num_ctx, 4); c++) {
       h.setup(c, setup_for(c));
       ctxs.push_back(c);
@@ -177,7 +166,7 @@ struct VictimRun {
   }
 
   Harness &h;
-  std::shared_ptr<ReadLog> log;
+  std::shared_ptr<ReadCount> log;
   std::vector<int> ctxs, others;
   bool busy = true;
 };
@@ -667,7 +656,7 @@ void test_rel_axi_limit(Harness &h) {
 void test_rel_drain(Harness &h) {
   h.dec.window[0] = 8;
   h.start();
-  auto log = watch_reads(h);
+  auto log = watch_read_counts(h);
   const int victim = 0;
   std::vector<int> ctxs = {0, 1};
   // One LLR beat per vector, so an open block always needs more than the 8 credits granted
