@@ -304,6 +304,8 @@ cell counts here are those of the placed design.
 +--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
 | ``jmd_ctx``                    | 5,236  | 42.9%       | +1514.5 / +36.9 ps | +1988.9 / +32.7 ps | 0   | 0        | e6300f9 | ``pnr-jmd_ctx``             |
 +--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
+| ``jmd_csr``                    | 9,123  | 44.5%       | +1067.0 / +53.2 ps | +1830.4 / +41.2 ps | 0   | 0        | e6300f9 | ``pnr-jmd_csr``             |
++--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
 | ``jmd_chst_control``           | 2,844  | 45.2%       | +1530.1 / +67.0 ps | +1885.2 / +43.2 ps | 0   | 0        | 15fd605 | ``pnr-jmd_chst_control``    |
 +--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
 | ``jmd_egress_pack``            | 9,508  | 40.4%       | +1001.5 / +66.4 ps | +1802.0 / +44.1 ps | 0   | 0        | 15fd605 | ``pnr-jmd_egress_pack``     |
@@ -320,10 +322,10 @@ cell counts here are those of the placed design.
 Every run passes. The flow files of the layout mode (``syn/config.mk``,
 ``syn/constraint.sdc``, ``syn/flow.sh`` and ``syn/layout_check.tcl``) are
 those of this tree in every run, with the stock runtime settings of the
-flow. ``jmd_ctx`` comes from e6300f9, whose RTL is this tree's. The parts
-from 15fd605 differ from this tree's RTL only in ``jmd_csr.sv``,
-``jmd_ctx.sv``, ``jmd_axi_rd.sv`` and ``jmd_top.sv``, which none of them
-reads. ``jmd_egress_pack`` and ``jmd_sqrd_matrix`` were stopped in detailed
+flow. ``jmd_ctx`` and ``jmd_csr`` come from e6300f9, whose RTL is this
+tree's. The parts from 15fd605 differ from this tree's RTL only in
+``jmd_csr.sv``, ``jmd_ctx.sv``, ``jmd_axi_rd.sv`` and ``jmd_top.sv``, which
+none of them reads. ``jmd_egress_pack`` and ``jmd_sqrd_matrix`` were stopped in detailed
 routing to free memory and resumed from the same run's global route. The
 parts laid out from f5f3bd7 were run on a tree whose ``rtl/`` differs from
 this tree's in the same four files only. For the parts from earlier commits,
@@ -335,18 +337,16 @@ only ``jmd_lvl_cancel`` and ``jmd_bmrg`` take the stage as a parameter, and
 stage 7 is their widest instance, so stages 0 to 6 stand on these layouts
 and are not laid out.
 
-``jmd_csr`` and ``jmd_jobq`` passed their layouts before the quiesce fixes
-changed them (``jmd_csr`` on babef1f, 9,330 cells, WC +1024.4 / +55.2 ps, BC
-+1828.2 / +42.7 ps; ``jmd_jobq`` on f5f3bd7, 14,812 cells, WC +1272.2 /
-+36.3 ps, BC +1821.7 / +0.7 ps). Their layouts of this tree's RTL had not
-finished when these figures were taken, so they are not in the table. The
-parts without a layout on this tree are ``jmd_csr``, ``jmd_jobq``,
-``jmd_egress_store``, ``jmd_egress_rsv``, ``jmd_chst_qh_store``,
-``jmd_chst_soft_store``, ``jmd_rot_operand``, ``jmd_lvl_cancel``,
-``jmd_sqrd_job``, ``jmd_sqrd_tag``, ``jmd_sqrd_result``, ``jmd_sqrd_scalar``
-and ``jmd_sqrd_wb``. The machine
-has 24 GB, and detailed routing takes about 10 GB for ``jmd_ingress`` and
-13 GB for ``jmd_egress_store``, so the parts ran two to four at a time.
+``jmd_jobq`` passed its layout on f5f3bd7 (14,812 cells, WC +1272.2 /
++36.3 ps, BC +1821.7 / +0.7 ps) before the quiesce fixes changed it, and its
+layout of this tree's RTL had not finished when these figures were taken,
+so it is not in the table. The parts without a layout on this tree are
+``jmd_jobq``, ``jmd_egress_store``, ``jmd_egress_rsv``,
+``jmd_chst_qh_store``, ``jmd_chst_soft_store``, ``jmd_rot_operand``,
+``jmd_lvl_cancel``, ``jmd_sqrd_job``, ``jmd_sqrd_tag``, ``jmd_sqrd_result``,
+``jmd_sqrd_scalar`` and ``jmd_sqrd_wb``. The machine has 24 GB, and
+detailed routing takes about 10 GB for ``jmd_ingress`` and 13 GB for
+``jmd_egress_store``, so the parts ran two to four at a time.
 ``jmd_egress_store`` was stopped in detailed routing when the memory ran out
 and was not started again, and ``jmd_egress_rsv`` was stopped the same way
 in its first run. The sum of the parts' cells is therefore not given.
