@@ -48,11 +48,19 @@ RTL is hand-written SystemVerilog for ASAP7.
 - Context enable, drain and reset while the other contexts run, epochs that
   discard stale work, statistics, W1C events and one interrupt.
 
-The specification is in `doc/`: `interface.rst` (ports, registers,
-arithmetic), `units.rst` (internal interfaces), `architecture.rst`,
-`design_review.rst`, `model.rst`, `coverage.rst`, `formal.rst` and
-`implementation.rst` (synthesis, layout and gate-level runs). The C register
-header is `sw/jmd_regs.h`.
+## Documents
+
+| document | content |
+| --- | --- |
+| `doc/interface.rst` | the specification at the ports: ports, registers, contexts, shares and bit-exact arithmetic |
+| `doc/architecture.rst` | units, block lifecycle, detection pipeline, memories and budgets |
+| `doc/units.rst` | ports and timing between units, and the parts of the large units |
+| `doc/model.rst` | the bit-exact and double-precision C++ models and the accuracy sweep |
+| `doc/design_review.rst` | findings of the design review, their fixes and the tests that cover them |
+| `doc/coverage.rst` | code coverage, cover points, the soak test and the feature test plan |
+| `doc/formal.rst` | proofs, their assumptions, the SVA testbench and fault probes |
+| `doc/implementation.rst` | synthesis, layout, whole-netlist timing and gate-level runs |
+| `dv/mutants/README.md` | the mutant table and how it is run |
 
 ## Folders
 
@@ -63,7 +71,9 @@ header is `sw/jmd_regs.h`.
 | `dv/tb/`, `dv/harness/` | top-level C++ Verilator harness and its tests |
 | `dv/unit/` | unit testbenches |
 | `dv/formal/`, `dv/coverage/`, `dv/mutants/` | proofs, coverage flow, mutant table |
+| `dv/tests/` | hand-written timing logs that `make test-ports` checks `syn/ports.py` against |
 | `syn/` | elaboration script, OpenROAD flow configuration and SDC, synthesis, layout and gate-level scripts |
+| `sw/` | C register header `jmd_regs.h` |
 
 ## Running
 
@@ -107,8 +117,9 @@ measured). Other targets:
 every RTL file is in Verible's format. Verilator 5.052, slang, Yosys,
 SymbiYosys with Yices and Bitwuzla, Verible, g++ and Python 3 with NumPy are
 needed. The OpenROAD flow with ASAP7 is needed for `make synth`,
-`make syn-stage`, `make synth-reduced`, `make pnr` and the gate-level
-targets, and Icarus for `make gate-reset` and `make gate-reset-top`.
+`make syn-stage`, `make synth-reduced`, `make pnr`, `make sta-reduced`,
+`make wire-share` and the gate-level targets, and Icarus for
+`make gate-reset` and `make gate-reset-top`.
 
 ## Measured results
 
