@@ -1,12 +1,13 @@
 Design review
 =============
 
-The plan was reviewed before design work against the requirements alone, by
-working concrete cases through it: operations meeting on the same state, full
-queues, errors and resets in mid-operation, and recomputed budgets. A second
-set of cases against the plan came later. Every finding below was checked and
-the plan changed as stated. The last column names the test or run that covers
-the finding and says whether it has been run.
+The design was reviewed against the requirements before the RTL was written,
+by working concrete cases through it. The cases were operations meeting on
+the same state, full queues, errors and resets in mid-operation, and budgets
+worked out again from the figures. A second set of cases came later. Each
+finding below was checked and the design changed as its fix column states.
+The last column names the test or run that covers the finding and says
+whether it has been run.
 
 Findings
 --------
@@ -256,8 +257,8 @@ Findings
        passes. The group take, sample read, QR grant and bank load leave
        from registers too, decided a phase earlier so that reads stay on
        even cycles. ``make synth-jmd_sched`` lists one feedthrough left,
-       ``i_ctx_state`` to ``o_rd_valid`` (listed in the README), and
-       ``make synth-jmd_egress`` none.
+       ``i_ctx_state`` to ``o_rd_valid`` (see "Group issue timing" in
+       ``units.rst``), and ``make synth-jmd_egress`` none.
    * - 30
      - The port budgets charged the neighbouring flip-flop's clock to output
        as 65 ps, the liberty figure of DFFHQNx1, but synthesis maps flip-flops
@@ -269,8 +270,8 @@ Findings
        +493 ps of setup slack before, so no path can turn negative by 36 ps.
      - ``make synth-jmd_sched``, ``make synth-jmd_egress`` and
        ``make synth-jmd_csr`` ran with the new budget, all with positive
-       slack. The other units are timed with it in the next ``make synth``
-       and ``make pnr``.
+       slack. The unit synthesis and the layouts in ``implementation.rst``
+       all use it.
    * - 31
      - A sample page freed while a partial vector of its context held a
        credit could be credited back up to 64 unspent credits, because the
