@@ -211,24 +211,20 @@ uncovered                                        stimulus
 ================================================ ==================================================
 ``jmd_sqrd_scalar`` saturated ``R_kk``           a column norm at the top of its range
 ``jmd_sqrd_scalar`` saturated sigma              a very large noise variance
-``jmd_sqrd`` stale job                           a context reset while its QR runs
-``jmd_rot`` saturated ``z``                      samples large against the channel
+``jmd_rot_sum`` saturated ``z``                  samples large against the channel
 ``jmd_soft`` scale shift 0                       a channel and ``LLR_SCALE`` that give a
                                                  soft-output shift of 0
-``jmd_csr`` RATE write, ``jmd_sched_share``      any test that sets ``RATE``, with enough traffic
-commit tier and bucket limits                    to fill the buckets
-``jmd_ctx``, ``jmd_sched`` length fault          a block whose samples disagree with the
-                                                 descriptor length
+``jmd_sched_share`` commit tier and bucket       enough committed traffic to take the buckets
+limits                                           to their limits
 ``jmd_axi_rd`` flush with a read outstanding     a context reset while a descriptor or channel
                                                  read is in flight
-``jmd_ctx`` wait on ingress and egress,          resets and drains while samples are arriving
-``jmd_ingress_rx``, ``jmd_ingress_credit``
+``jmd_ingress_rx``, ``jmd_ingress_credit``       resets and drains while samples are arriving
 flush arms
 ``jmd_rsqrt`` Newton-step carry,                 not analysed
 ``jmd_sqrd_ctrl`` OP_Q without last
-``jmd_sched_share`` weight 0 or above 16         not reachable from ``jmd_top``, because the
-                                                 CSR refuses such writes, only from the unit
-                                                 testbench
+arms that end in ``return`` in ``jmd_sched``,    none, Verilator does not count them (see Known
+``jmd_sqrd_accum``, ``jmd_sqrd_lane`` and        limitations)
+``jmd_soft``
 ================================================ ==================================================
 
 Soak test
@@ -326,7 +322,7 @@ Verilator 5.052 never counts an ``if`` or ``case`` arm that ends in a
 (a three-way ``case`` of returns called 100 times counts 0 on every arm). Such
 arms stay in the figures as uncovered, and the report marks them
 ``(return arm)``. These are 15 lines, in ``vector_llrs`` of ``jmd_sched`` and
-the saturating functions of ``jmd_sqrd_dp`` and ``jmd_sqrd_lane``, and one
+the saturating functions of ``jmd_sqrd_accum`` and ``jmd_sqrd_lane``, and one
 branch in ``jmd_soft``. The issued-mode cross shows that all three arms of
 ``vector_llrs`` run. Whether the saturating arms run is unknown. Writing the
 result to the function name instead of returning would make them measurable.
@@ -448,7 +444,8 @@ a context on its reserve alone progresses       ``egress_shared``               
 while others hold every shared page
 weighted shares (``WEIGHT``)                    ``rel_weights``, ``iso_fairness``,           yes, 8:4:2:2 and odd lengths only
                                                 ``iso_fairness_odd``                         in ``measure-isolation``
-committed share of slots                        ``rel_committed``, ``iso_committed``         yes
+committed share of slots                        ``rel_committed``, ``iso_committed``         yes, ``iso_committed`` in
+                                                                                             ``measure-isolation`` only
 every context committed, terms ``2 R + 3`` at   ``iso_committed_all``                        yes
 the limit of 512, lowest ceilings allowed
 ``RATE`` set back to 0, next group within       ``rate_removed``                             yes
@@ -556,7 +553,7 @@ counting, and only limits 1 and 2 ever held a read back. The block reads two
 descriptors ahead and fetches one channel block at a time, so a limit of 3 or
 more leaves a context's reads as they are.
 
-``egress_shared`` counts the pages each context holds from the ports: its
+``egress_shared`` counts the pages each context holds from the ports. Its
 groups take words in order from their issue (reported by the latency monitor),
 and a page is free once the beats holding the last LLR of each of its 16 words
 were accepted. The checks allow two words more for the output register. The
@@ -582,11 +579,8 @@ reduced 3    38, 8, 150                    25, 6, 40
 The figures were measured by ``test-top-egress_shared`` and
 ``test-top-reduced-egress_shared``.
 
-Not tested at the top level: the ceiling share of QR time, descriptors read
-at most two ahead, and an ``AXI_LIMIT`` above 2 holding a read back, which no
-load we found reaches. The committed share of QR time is checked only through
-``make measure-isolation``. ``ctl_stop`` performs a DRAIN in each cycle from
-four before to two after the cycle in which a fault is raised, and the context
-ends FAULTED every time.
-``rel_index_wrap`` takes about 5.5 million cycles (220 to 370 s) and runs only
-through ``make measure-release``.
+Besides the rows marked "no" above, the top level does not test that
+descriptors are read at most two ahead. ``ctl_stop`` performs a DRAIN in each
+cycle from four before to two after the cycle in which a fault is raised, and
+the context ends FAULTED every time. ``rel_index_wrap`` takes about 5.5
+million cycles (220 to 370 s) and runs only through ``make measure-release``.
