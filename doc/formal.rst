@@ -83,7 +83,7 @@ egress-chain       jmd_egress        2 contexts, 8 pages, packer cut  smtbmc bit
 ================== ================= ================================ =============== ================== ====== =======
 
 WIDTH 1025 is the narrowest word that makes a 4-deep ``jmd_fifo`` use its RAM
-and output buffer. The merges cover every size that ``jmd_bmrg`` builds: in
+and output buffer. The merges cover every size that ``jmd_bmrg`` builds. In
 the full build (K_MAX 16) the tree merges 8 into 16 and then 16 into 16, and
 the pair and final merges are 16 into 16. The reduced build (K_MAX 8) merges
 8 into 8 throughout. The register positions of ``merge-n8_keep16`` and
@@ -101,7 +101,8 @@ Properties
 
 The names are those of the immediate assertions in ``dv/formal/*_props.sv``.
 The concurrent forms in ``dv/formal/*_sva.sv`` carry the same names with an
-``a_`` prefix.
+``a_`` prefix. The two credit bounds of ``jmd_ingress`` (``p_unspent_reserve``
+and ``p_credit_reserve``) have no concurrent form (see SVA in Verilator).
 
 ==================== ================= ==================================================================
 property             unit              meaning
@@ -340,7 +341,7 @@ candidate as they were, so no page is handed out twice, but it adds one to
 ``o_free_count`` and takes one from the count of the page's recorded owner
 (unless that owner is being flushed). A later flush of that owner adds its
 count to the free count, which takes the owner's stray frees back out. The one
-exception is a free of the very page being allocated in that cycle: that page
+exception is a free of the very page being allocated in that cycle. That page
 stays in the free map while its taker holds it, so it will be handed out a
 second time (``p_reissued``). The other properties are not checked after such
 a free until the next reset.
@@ -383,6 +384,12 @@ their open page (ingress), and page frees, flushes of a live chain and
 half-sent words (egress). Each bench also instantiates its proof harness on a
 copy of the unit driven by the same stimulus, so the harness's immediate
 assertions, the ``h_*`` chain invariants included, run on the same traffic.
+Both benches build the chain form of the harness (``CHAIN`` set), so what
+only the ingress rules task checks does not run here. These are the credit
+bounds ``p_unspent_reserve`` and ``p_credit_reserve`` and the invariants
+``h_held_partial`` and ``h_idle_credit``. In simulation the unit's own
+``a_unspent_range`` covers the first bound, and the top-level harness checks
+the second at the ports (``ports_smp_partial``).
 
 The testbench is built twice. The second build (``sva-stray``) sets ``STRAY``,
 so that each pool port also frees a random page now and then, held or not,
@@ -454,9 +461,9 @@ broken vector then took it one past. The induction of ``ingress-rules`` fails
 ``p_credit_reserve`` from a state that cannot be reached (49 unspent and no
 shared page). For a trace from reset we ran ``abc bmc3`` with the memories
 mapped to flops. At the chain sizes (reserve of 32) it fails
-``p_credit_reserve`` at step 69 in 24 s: a context holding a shared page and
-17 credits takes a credit in the cycle its page is freed, and is credited back
-to 32 with the partial vector still open. With ``p_credit_reserve`` left out
+``p_credit_reserve`` at step 69 in 24 s. In that trace a context holding a
+shared page and 17 credits takes a credit in the cycle its page is freed, and
+is credited back to 32 with the partial vector still open. With ``p_credit_reserve`` left out
 it fails ``p_unspent_reserve`` at step 70 in 25 s, when a second beat of
 another context breaks the vector and its credit is refunded (33). At the
 reduced build's sizes the same trace needs three page frees, about 230 steps,
