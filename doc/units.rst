@@ -182,7 +182,7 @@ The following rules complete the ones in the interface specification.
   flush. A context with no shared page never holds more than its reserve.
 * A vector dropped for lack of credit or state counts one drop and nothing
   else, and its ``TUSER[0]`` is not checked. Its ``TLAST`` still ends the
-  block: an open group of that context closes with ``blk_last`` set.
+  block, so an open group of that context closes with ``blk_last`` set.
 * A first beat that waits for its second beat when its context is flushed
   loses its credit, and the vector counts as a drop when it completes.
 * ``o_ctx_busy[c]`` is high from the cycle after the flush until the credit
@@ -254,8 +254,8 @@ counts from the cycle it is taken up to and including the cycle after its
 last beat is accepted, because the beat passes one register first.
 No read is taken while ``i_quiesce`` is high. ``o_quiesced`` is ``i_quiesce``
 of the same cycle with every tracker free, and the trackers are registers, so
-it follows the same count: a read whose last beat is accepted in cycle t
-holds it low up to t+1. It is the one path from an input to an output of
+it follows the same count. For example, a read whose last beat is accepted in
+cycle t holds it low up to t+1. It is the one path from an input to an output of
 ``jmd_jobq``. ``jmd_csr`` gates the flag with its own ``CTRL.QUIESCE``
 register, so the path is not needed for ``STATUS.QUIESCED`` and could be
 dropped.
@@ -692,18 +692,9 @@ child sums (655 ps) in ``jmd_lvl_metric`` and the interference cancellation
 repeated after it.
 
 In the reduced build ``jmd_lvl`` at stage 7 synthesizes to 40,981 cells
-(``make synth-reduced-jmd_lvl``). Its parts, synthesized alone for layout,
-come to more:
-
-===================== ======== ================== ======================================
-part                  cells    worst setup slack  make target
-===================== ======== ================== ======================================
-``jmd_lvl_cancel``    8,951    +1237.6 ps         ``synth-reduced-jmd_lvl_cancel``
-``jmd_lvl_enumerate`` 10,397   +874.8 ps          ``synth-reduced-jmd_lvl_enumerate``
-``jmd_lvl_metric``    30,388   +1061.5 ps         ``synth-reduced-jmd_lvl_metric``
-===================== ======== ================== ======================================
-
-The three hold 2,033 flip-flops against 2,016 in the whole, so nearly all of
+(``make synth-reduced-jmd_lvl``). Its three parts, synthesized alone for
+layout, come to more, as the parts table of ``implementation.rst`` shows.
+They hold 2,033 flip-flops against 2,016 in the whole, so nearly all of
 the difference is combinational logic that the mapper builds differently
 when each part is its own netlist. The count moves with the hierarchy alone:
 the same logic written as one module, before the split, gave 44,542 cells
@@ -779,7 +770,7 @@ reserve first and then from the shared pages, and a page that goes back is
 counted as a shared page first.
 
 The egress RAM is written on even cycles and read on odd cycles. Groups arrive
-whole and in issue order, so one packing register serves every context: a
+whole and in issue order, so one packing register serves every context. A
 group starts on a fresh word, and its last word is written when its last
 vector arrives, with its upper half unused when the group ends in the lower
 beat. Each word keeps its beat count, ``TLAST`` and the byte count of a partial
