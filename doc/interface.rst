@@ -324,8 +324,8 @@ o_active        1      out
 The slave performs one write and one read at a time. A write needs both its
 address and data, in either order. Responses are always OKAY. Reads of
 unmapped addresses return 0, and writes to them or to read-only fields are
-ignored. Byte strobes are honoured only as a whole: a write with ``WSTRB``
-other than ``4'hF`` is ignored. Bits outside a register's fields read 0 and
+ignored. Byte strobes are honoured only as a whole, so a write with
+``WSTRB`` other than ``4'hF`` is ignored. Bits outside a register's fields read 0 and
 ignore writes, and write-only registers read 0. A write is performed in the
 cycle after the later of its address and data has been accepted, or, if the
 previous write's response has not been taken by then, in the cycle after that
