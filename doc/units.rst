@@ -696,9 +696,9 @@ In the reduced build ``jmd_lvl`` at stage 7 synthesizes to 40,981 cells
 layout, come to more, as the parts table of ``implementation.rst`` shows.
 They hold 2,033 flip-flops against 2,016 in the whole, so nearly all of
 the difference is combinational logic that the mapper builds differently
-when each part is its own netlist. The count moves with the hierarchy alone:
-the same logic written as one module, before the split, gave 44,542 cells
-with the same target.
+when each part is its own netlist. The count moves with the hierarchy alone,
+since the same logic written as one module, before the split, gave 44,542
+cells with the same target.
 
 jmd_soft
 --------
