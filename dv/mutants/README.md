@@ -35,7 +35,7 @@ the reference build's Verilator runtime objects and compile the model at `-O1`
 | `test` | `make test-<test>` in the copy, or one of the checks below |
 | `result` | `killed`, `equivalent`, `waived` or `survived`, from the last recorded run |
 | `killed_by` | `assertion` (an SVA in the RTL fired), `watchdog` (the testbench's cycle limit), `mismatch` (any other testbench check), `proof` or `netlist difference` |
-| `waiver` | why a row may survive; a reason that starts with `equivalent:` marks a row whose check proves it equivalent, any other reason a waived row |
+| `waiver` | why a row may survive. A reason that starts with `equivalent:` marks a row whose check proves it equivalent, and any other reason marks a waived row |
 
 A row is killed when its test ran and failed on an assertion, a watchdog or a
 check. A build error, a wall-clock time-out (`--timeout`, 900 s per run) or a
