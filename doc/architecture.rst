@@ -43,8 +43,10 @@ jmd_ctx     context states, drain and reset of one context, statistics
 
 ``jmd_top`` instantiates the units, with the level chain as a generate loop of
 ``NUM_LEVELS`` stages (``jmd_level`` pairs one ``jmd_lvl`` with one
-``jmd_bmrg``). RAMs sit behind ``jmd_ram_sp`` and ``jmd_ram_1r1w``, which map
-arrays over 4,096 bits to ASAP7 fakeram7 macros when ``JMD_ASAP7`` is defined.
+``jmd_bmrg``). RAMs sit behind ``jmd_ram_sp`` and ``jmd_ram_1r1w``. When
+``JMD_ASAP7`` is defined, they map arrays over 4,096 bits to ASAP7 macros,
+fakeram7 for the one-port RAMs and fakeregfile for those with a read and a
+write port.
 
 Block lifecycle
 ---------------
