@@ -688,8 +688,10 @@ child sums (655 ps) in ``jmd_lvl_metric`` and the interference cancellation
 (670 ps) in ``jmd_lvl_cancel``. The merge layers keep at least 685 ps. Stage
 15 carries no ``z``, so other stages are larger by their ``z`` chain,
 ``4 r Z_W`` registers for row ``r``. This run predates the split of
-``jmd_lvl`` into its parts, which left its logic unchanged, and was not
-repeated after it.
+``jmd_lvl`` into its parts, which left its logic unchanged. The unit
+synthesis of ``make synth`` in ``implementation.rst`` ran the same
+``synth-jmd_level`` step after the split, and its cell count and slack for
+stage 15 differ from the figures here.
 
 In the reduced build ``jmd_lvl`` at stage 7 synthesizes to 40,981 cells
 (``make synth-reduced-jmd_lvl``). Its three parts, synthesized alone for
