@@ -43,7 +43,7 @@ failure without any of those is no kill. The target fails on every row whose
 result is not the expected one (killed, or survived for a row with a waiver),
 and when more than two rows are waived without being equivalent.
 
-Three kinds of test serve rows that no simulation can kill:
+Three kinds of check serve rows that no testbench of the design can kill:
 
 | test | check |
 | --- | --- |
