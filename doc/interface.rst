@@ -195,9 +195,12 @@ Each context has a ring of ``2^RING_SIZE`` descriptors of 16 bytes at
 ``RING_BASE`` (a multiple of 16). Indices are 16-bit counters that wrap, and
 descriptor ``n`` is at ``RING_BASE + 16 (n mod 2^RING_SIZE)``. Software writes
 descriptors and then the new producer index to ``RING_PROD``. The block reads
-descriptors in order, up to two ahead of the block being processed, and
-advances ``RING_CONS`` as each descriptor has been read, so its slot may be
-reused.
+descriptors in order and advances ``RING_CONS`` as each descriptor has been
+read, so its slot may be reused. A context holds at most two descriptors
+whose QR job has not started, and a descriptor leaves that count when the
+QR engine takes its job. Blocks in the QR engine and in the two channel-state
+banks are not in that count, so ``RING_CONS`` can run several descriptors
+ahead of the oldest block whose LLRs have not all left.
 
 ========= ==============================================================
 bits      field
