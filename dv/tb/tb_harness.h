@@ -24,7 +24,7 @@ struct Channel {
   double snr_db = 15.0;     // per feed, at the transmitted symbol energy
   double h_rms = 1.0;       // rms of an H entry, 1.0 being 2048 LSBs
   bool noiseless = false;   // no noise is added to the samples
-  int nv_override = -1;     // noise variance written to memory instead of the true one
+  int64_t nv_override = -1; // noise variance written to memory instead of the true one
   // Fixed channel [feed][stream] in place of a drawn one, when not empty
   std::vector<std::vector<jmd::Cplx>> h;
   // Fixed received vectors of NR_MAX feeds, one per vector of the block, when
