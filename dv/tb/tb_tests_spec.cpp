@@ -503,12 +503,103 @@ void test_spec_extremes(Harness &h) {
   h.finish_clean(ctxs);
 }
 
+// ---------------------------------------------------------------------------
+// Vectors and orphan second beats sent to a context that is RESETTING, then
+// DISABLED after the reset, then DISABLED after a drain. Each vector is one
+// drop and each orphan one protocol error of that context, and a reset or
+// drain keeps the counts.
+
+void test_spec_drop_states(Harness &h) {
+  h.start();
+  const int v = 1, other = 0;
+  const uint32_t base = reg::ctx(v, 0);
+  h.setup(other, setup_of(random_mode(h)));
+  h.setup(v, setup_of(random_mode(h)));
+  h.send(v, 12, random_channel(h));
+  h.wait_done(100000);
+  clear_stats(h, v);
+  Findings f{h, {}};
+
+  long drops = 0, protos = 0;
+  auto stray = [&](int vectors, int orphans, const std::string &when) {
+    const long beats = h.chan.beats_sent;
+    for (int k = 0; k < orphans; k++) h.chan.force_beat(v, 0, false);
+    for (int k = 0; k < vectors; k++) {
+      SampleVector probe;
+      probe.ctx = v;
+      probe.first = probe.last = true;
+      h.chan.force(probe);
+    }
+    h.env.wait_until([&] { return h.chan.beats_sent >= beats + 2 * vectors + orphans; }, 20000,
+                     "the stray beats " + when);
+    h.env.run(50);
+    drops += vectors;
+    protos += orphans;
+    f.expect(base + reg::kStatDrop, uint32_t(drops), ctx_name(v) + " STAT_DROP " + when);
+    f.expect(base + reg::kStatProto, uint32_t(protos), ctx_name(v) + " STAT_PROTO " + when);
+  };
+
+  // RESETTING, held open by a descriptor read kept in memory
+  for (int k = 0; k < 3; k++) h.send(other, h.env.uniform(10, 40), random_channel(h));
+  h.chan.hold[v] = true;
+  h.memory.hold[v] = true;
+  h.send(v, 8, random_channel(h));
+  h.sb.allow_drop(v);
+  h.env.wait_until([&] { return h.memory.outstanding(v) > 0; }, 20000, "the descriptor read of " + ctx_name(v));
+  h.chan.discard(v);
+  h.est.hold[v] = true;
+  const uint32_t epoch = epoch_of(h, v);
+  h.dec.aborts_expected[v]++;
+  const long aborts = h.dec.aborts[v];
+  const long clears = h.chan.clears(v);
+  h.regs.write(base + reg::kCtxCmd, reg::kCmdReset);
+  h.env.run(200);
+  const uint32_t resetting = reg::kResetting | ((epoch + 1) & 0xF) << 8;
+  f.expect(base + reg::kCtxState, resetting, ctx_name(v) + " CTX_STATE with its read held");
+  stray(3, 2, "while RESETTING");
+  f.expect(base + reg::kCtxState, resetting, ctx_name(v) + " CTX_STATE after the stray beats");
+
+  h.memory.hold[v] = false;
+  h.wait_state(v, reg::kDisabled, 20000);
+  h.env.wait_until([&] { return h.dec.aborts[v] > aborts && h.chan.clears(v) > clears; }, 20000,
+                   "the LLR abort and sample-credit clear of the reset");
+  h.env.run(200);
+  f.expect(base + reg::kStatDrop, uint32_t(drops), ctx_name(v) + " STAT_DROP after the reset");
+  f.expect(base + reg::kStatProto, uint32_t(protos), ctx_name(v) + " STAT_PROTO after the reset");
+  h.sb.flush(v, "context reset");
+  h.est.restart(v);
+  h.est.hold[v] = false;
+  h.chan.hold[v] = false;
+  h.regs.write(base + reg::kEvent, reg::kEvtAll);
+
+  stray(2, 1, "while DISABLED after a reset");
+
+  // DISABLED after a drain
+  h.enable(v);
+  h.send(v, 10, random_channel(h));
+  h.send(other, 20, random_channel(h));
+  h.wait_done(100000);
+  h.drain_ctx(v);
+  stray(2, 1, "while DISABLED after a drain");
+  f.expect(base + reg::kStatVec, 10, ctx_name(v) + " STAT_VEC after the drain");
+  f.expect(base + reg::kStatBlk, 1, ctx_name(v) + " STAT_BLK after the drain");
+  f.expect(base + reg::kStatQr, 1, ctx_name(v) + " STAT_QR after the drain");
+  f.finish();
+
+  clear_stats(h, v);
+  h.enable(v);
+  h.send(v, 20, random_channel(h));
+  h.send(other, 20, random_channel(h));
+  h.finish_clean({other, v});
+}
+
 const TestRegistration reg_proto_owner("spec_proto_owner", test_spec_proto_owner);
 const TestRegistration reg_cmd_reset_with("spec_cmd_reset_with", test_spec_cmd_reset_with);
 const TestRegistration reg_cfg_limits("spec_cfg_limits", test_spec_cfg_limits);
 const TestRegistration reg_event_map("spec_event_map", test_spec_event_map);
 const TestRegistration reg_desc_bits("spec_desc_bits", test_spec_desc_bits);
 const TestRegistration reg_extremes("spec_extremes", test_spec_extremes);
+const TestRegistration reg_drop_states("spec_drop_states", test_spec_drop_states);
 
 }  // namespace
 }  // namespace tb
