@@ -355,7 +355,14 @@ of the register map and of resets in mid-traffic (``regs_map``, ``regs_axil``,
 (``mem_*`` and ``llr_*`` but ``llr_window`` and ``llr_remainders``) in
 ``dv/tb/tb_tests_memory_llr.cpp``, and ``err_draining``, ``err_cutoff``,
 ``limit_deep``, ``llr_remainders`` and ``egress_shared`` in
-``dv/tb/tb_tests_gaps.cpp``.
+``dv/tb/tb_tests_gaps.cpp``. The tests ``spec_*`` in ``dv/tb/tb_tests_spec.cpp``
+check rules that the others leave open: the owner of a protocol error,
+``CTX_CMD`` with ``RESET`` and another bit, mode fields at the build limits,
+every event bit of every context in ``EVENT_EN`` and ``IRQ_STATUS``, every
+reserved descriptor bit and low address bit, inputs of -32768 with noise
+variances up to 0xFFFFFFFF, and drops and protocol errors of RESETTING and
+DISABLED contexts. They were run at seeds 1 to 3 on both builds and passed,
+and they are not yet in the coverage figures above.
 
 Every run of the harness also checks, whatever the test, that every LLR matches
 the model, that ``TKEEP``, ``TLAST`` and ``TID`` are right, that no block is
@@ -371,8 +378,10 @@ feature or rule                                 tests                           
 =============================================== ============================================ ==================================
 sample stream, TDEST, TUSER markers             every test, ``protocol``,                    yes
                                                 ``ports_smp_markers``
-protocol errors counted (``STAT_PROTO``)        ``protocol``, ``ports_smp_markers``          yes, a TDEST mismatch may be
-                                                                                             counted on either context
+protocol errors counted (``STAT_PROTO``)        ``protocol``, ``ports_smp_markers``,         yes
+                                                ``spec_proto_owner`` (TDEST mismatch and a
+                                                partial vector broken by another context,
+                                                counted on the first beat's context only)
 ``TUSER[0]`` ignored on second beats and        ``ports_smp_markers``                        yes
 ``TLAST`` on first beats
 block markers after ENABLE and after a          ``ports_smp_markers``                        yes
