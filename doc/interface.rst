@@ -100,7 +100,10 @@ A vector is stored if its context is RUNNING or DRAINING and holds at least
 one sample credit when the first beat is accepted, and the credit is consumed
 in that cycle. Otherwise both beats are dropped and counted as one drop
 (``STAT_DROP``). When a protocol error drops a partial vector that took a
-credit, the credit is given back to the context of its first beat.
+credit, the credit is given back to the context of its first beat. A vector
+whose context completes a reset or a drain between its two beats is dropped
+and counts in that context's ``STAT_DROP``. Its credit is not given back,
+because the clear has already taken it.
 
 Sample credits
 ~~~~~~~~~~~~~~
@@ -157,8 +160,10 @@ i_m_rlast       1      in
 The master only reads and has no write channels. It keeps eight trackers,
 one for each outstanding read, and uses the tracker index as ``ARID``, so each
 ID is used by one read at a time. Responses may return in any order and read
-data may interleave across IDs. A burst never crosses a 4 KB boundary and is
-split there. Every address is a multiple of 16.
+data may interleave across IDs. A read beat whose ``RID`` has no read
+outstanding is accepted and ignored, and faults no context whatever its
+``RRESP``. A burst never crosses a 4 KB boundary and is split there. Every
+address is a multiple of 16.
 
 The master takes at most one read per cycle into a queue of two in front of
 the AR channel. A read is presented on ``ARVALID`` from the cycle after it is
@@ -211,8 +216,14 @@ bits      field
 A descriptor with length 0, an unaligned address or a nonzero reserved field
 faults the context (``FAULT.DESC_ERR``), and ``RING_CONS`` stays at that
 descriptor's index. Descriptors are read one per AXI read, and none are read
-while the context is DRAINING. A producer index more than
+while the context is DRAINING. Descriptors read before a ``DRAIN`` are still
+checked in ring order while DRAINING, although their blocks are not
+processed. ``RING_CONS`` moves past them, a pending configuration bound to
+one of them comes into force, and a bad one faults the context with
+``FAULT.DESC_ERR``. A producer index more than
 ``2^RING_SIZE`` ahead of ``RING_CONS`` faults it with ``FAULT.RING_ERR``.
+Such an index written while the context is DISABLED faults it just after
+``ENABLE``, before any descriptor is read.
 
 Channel block
 ~~~~~~~~~~~~~
@@ -235,7 +246,9 @@ endian.
 
 The stream's block length must equal the descriptor's. A mismatch faults the
 context (``FAULT.LEN_ERR``) before any vector beyond the descriptor's length
-is issued, or when the stream's block ends short.
+is issued, or when the stream's block ends short. Only stored vectors count
+toward the stream's block length, so a block that loses a vector to a drop
+ends short.
 
 LLR stream
 ----------
@@ -282,7 +295,9 @@ second one, so a sink may grant one beat at a time and wait for it. Beats of
 other contexts can pass between any two beats of a context, so a context that
 receives its credits one at a time does not hold back the others. The count
 per context is 16 bits, and a sink must not grant more than 65535 beats
-ahead. A context reset keeps the credit count.
+ahead. A context reset keeps the credit count. Credits are counted in every
+context state, DISABLED included, and a message with a count of 0 grants
+nothing.
 
 When a context reset or a drain completes, after the context's last beat has
 been accepted, the block sends one abort for that context. A drain completes
@@ -326,10 +341,15 @@ address and data, in either order. Responses are always OKAY. Reads of
 unmapped addresses return 0, and writes to them or to read-only fields are
 ignored. Byte strobes are honoured only as a whole: a write with ``WSTRB``
 other than ``4'hF`` is ignored. Bits outside a register's fields read 0 and
-ignore writes, and write-only registers read 0. A write is performed in the
-cycle after the later of its address and data has been accepted, or, if the
-previous write's response has not been taken by then, in the cycle after that
-response is taken. It takes effect from the cycle after it is performed, which
+ignore writes, and write-only registers read 0. The two low address bits are
+not decoded, so an access off a word boundary reaches the register that holds
+the addressed byte (a read of 0x002 returns ``ID``). The unmapped addresses
+are the global offsets 0x018 to 0x0FF, the context offsets 0x6C to 0x7C, and
+every address from ``0x100 + 0x80 NUM_CTX`` up (0x900 in the full build and
+0x300 in the reduced build). A write is performed in the cycle after the later
+of its address and data has been accepted, or, if the previous write's
+response has not been taken by then, in the cycle after that response is
+taken. It takes effect from the cycle after it is performed, which
 is the first cycle in which its ``BVALID`` is high. The address and data of
 the next write can be accepted while a response waits. A read returns
 the registers as they are in the cycle after its address has been accepted. A
@@ -406,13 +426,20 @@ Everything not listed with a default is 0. A write of ``WEIGHT``,
 ignored.
 ``PENDING_IDX`` reads 0 while ``PENDING`` is 0. ``POOLS[7:0]`` is the number
 of shared sample pages and ``POOLS[23:16]`` the egress pages that no reserve
-holds.
+holds. ``SMP_CEIL`` and the ceiling of ``EGR_RSV`` take any value from 0 to
+255, and a ceiling above the shared pool is limited by the shared pages that
+are free.
+
+The statistics count in every context state, so a vector sent to a DISABLED
+context counts in its ``STAT_DROP``. A counter wraps from 2^32 - 1 to 0.
 
 The mode fields are ``NR`` 4 to NR_MAX, ``NT`` 2 to min(NT_MAX, NR), ``MOD``
 0 (QPSK), 1 (16QAM) or 2 (64QAM), ``K`` 0, 1 or 2 for 4, 8 or 16 (at most
 K_MAX), and ``LLR_SCALE``, an unsigned factor with four fractional bits
 applied to LLRs in natural-log units. ``CLAMP`` is the LLR magnitude given to
-a bit that has no counter-hypothesis.
+a bit that has no counter-hypothesis. The shadow keeps every value written to
+its fields, in range or not, and reads it back as written. Only the commit
+checks it.
 
 Configuration commit
 ~~~~~~~~~~~~~~~~~~~~
@@ -452,12 +479,18 @@ increments the epoch, so work in flight is discarded. A ``RESET`` while
 RESETTING increments the epoch again but does not restart the reset, and one
 written in the reset's last RESETTING cycle keeps the context RESETTING for
 one more cycle. A ``CTX_CMD`` write with ``RESET`` and another command set
-acts as ``RESET`` alone. A reset completes when
+acts as ``RESET`` alone. With ``ENABLE`` and ``DRAIN`` both set, each is
+judged against the state, so the write enables a DISABLED context and drains
+a RUNNING one. A reset completes when
 nothing of the context remains in the AXI trackers, the QR engine or the
 pipeline. At the completion of a drain or a reset the block first frees the
 context's sample and egress space and sends a sample-credit clear and an LLR
 abort. Once those have been sent, a few cycles later, it returns the context to
-DISABLED with ``EVENT.DRAIN_DONE`` or ``EVENT.RESET_DONE``. From the first
+DISABLED with ``EVENT.DRAIN_DONE`` or ``EVENT.RESET_DONE``. A ``RESET`` that
+reaches a DRAINING context after the drain has freed its space starts a full
+reset, which frees the space again, so the neighbours can see a second clear
+and a second abort for the context. The context then ends with
+``EVENT.RESET_DONE`` alone. From the first
 cycle in which ``CTX_STATE`` shows DISABLED, ``RING_PROD`` and ``RING_CONS``
 read 0 and FAULT and any pending configuration are cleared. Configuration in
 force, shares, reserves and statistics are kept. A command that does not apply
@@ -594,26 +627,27 @@ follows ``EVENT`` and ``EVENT_EN`` in the same cycle.
 Concurrent requests
 ~~~~~~~~~~~~~~~~~~~
 
-======================================================== ======================================
-case                                                     outcome
-======================================================== ======================================
-W1C write to EVENT in the cycle hardware sets a bit      the bit stays set
-STAT_CLR in the cycle a counter increments               the counter reads 0
-CFG_COMMIT in the cycle the pending descriptor is read   the commit is checked against the state
-                                                         after the read (it may become pending)
-RING_PROD write while descriptors are being read         reads use the old index until the write
-CTX_CMD RESET while the context's QR job runs            the job finishes and is discarded
-CTX_CMD RESET in the cycle a fault is raised             the reset wins, FAULT is cleared at completion
-RING_PROD write or commit while DRAINING or RESETTING    undone at completion: RING_PROD reads 0
-                                                         and no configuration is pending
-Two contexts' credit messages                            ``i_lcr`` takes one per cycle
-A fault on a context already FAULTED                     cause bits accumulate, one event
-CTX_CMD written in the cycle before the state changes    judged against the state of the write's
-                                                         cycle (see `Contexts`_)
-EGR_RSV write while a commit is pending                  checked against the larger of the
-                                                         minimums of the configuration in
-                                                         force and the pending one
-======================================================== ======================================
+============================================================== ======================================
+case                                                           outcome
+============================================================== ======================================
+W1C write to EVENT in the cycle hardware sets a bit            the bit stays set
+STAT_CLR in the cycle a counter increments                     the counter reads 0
+CFG_COMMIT in the cycle the pending descriptor is read         the commit is checked against the state
+                                                               after the read (it may become pending)
+RING_PROD write while descriptors are being read               reads use the old index until the write
+CTX_CMD RESET while the context's QR job runs                  the job finishes and is discarded
+CTX_CMD RESET in the cycle a fault is raised                   the reset wins, and the fault sets
+                                                               neither FAULT nor EVENT.FAULT
+RING_PROD write or commit while DRAINING, RESETTING or FAULTED undone at completion: RING_PROD reads 0
+                                                               and no configuration is pending
+Two contexts' credit messages                                  ``i_lcr`` takes one per cycle
+A fault on a context already FAULTED                           cause bits accumulate, one event
+CTX_CMD written in the cycle before the state changes          judged against the state of the write's
+                                                               cycle (see `Contexts`_)
+EGR_RSV write while a commit is pending                        checked against the larger of the
+                                                               minimums of the configuration in
+                                                               force and the pending one
+============================================================== ======================================
 
 Arithmetic
 ----------
