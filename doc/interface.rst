@@ -160,10 +160,9 @@ i_m_rlast       1      in
 The master only reads and has no write channels. It keeps eight trackers,
 one for each outstanding read, and uses the tracker index as ``ARID``, so each
 ID is used by one read at a time. Responses may return in any order and read
-data may interleave across IDs. A read beat whose ``RID`` has no read
-outstanding is accepted and ignored, and faults no context whatever its
-``RRESP``. A burst never crosses a 4 KB boundary and is split there. Every
-address is a multiple of 16.
+data may interleave across IDs. As AXI requires, the slave returns read data
+only for an ID whose read it has accepted and not yet ended. A burst never
+crosses a 4 KB boundary and is split there. Every address is a multiple of 16.
 
 The master takes at most one read per cycle into a queue of two in front of
 the AR channel. A read is presented on ``ARVALID`` from the cycle after it is
