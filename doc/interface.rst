@@ -94,7 +94,9 @@ Protocol rules, applied per beat in arrival order:
 * A stored vector whose ``TUSER[0]`` disagrees with the block state (set
   inside an open block, or clear on the first vector after a block end or
   after enable) counts a protocol error. The vector is kept, and block
-  boundaries follow ``TLAST`` alone.
+  boundaries follow ``TLAST`` alone. The ``TLAST`` of a complete vector that
+  is dropped for lack of credit moves the block state too, while its
+  ``TUSER[0]`` is not checked.
 
 A vector is stored if its context is RUNNING or DRAINING and holds at least
 one sample credit when the first beat is accepted, and the credit is consumed
@@ -434,6 +436,8 @@ are free.
 
 The statistics count in every context state, so a vector sent to a DISABLED
 context counts in its ``STAT_DROP``. A counter wraps from 2^32 - 1 to 0.
+Work that a reset discards is not counted, so ``STAT_VEC`` and ``STAT_QR``
+count only vectors and QR jobs of the epoch in force when they complete.
 
 The mode fields are ``NR`` 4 to NR_MAX, ``NT`` 2 to min(NT_MAX, NR), ``MOD``
 0 (QPSK), 1 (16QAM) or 2 (64QAM), ``K`` 0, 1 or 2 for 4, 8 or 16 (at most
