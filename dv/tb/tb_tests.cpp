@@ -56,6 +56,8 @@ std::string mode_text(const Mode &m) {
          std::to_string(m.k) + " scale " + std::to_string(m.llr_scale) + " clamp " + std::to_string(m.clamp);
 }
 
+std::string ctx_name(int ctx) { return "ctx=" + std::to_string(ctx); }
+
 uint32_t read_ctx(Harness &h, int ctx, uint32_t offset) { return h.regs.read(reg::ctx(ctx, offset)); }
 
 void wait_pending_clear(Harness &h, int ctx) {

@@ -23,6 +23,7 @@ jmd::Mode random_mode(Harness &h);
 Channel random_channel(Harness &h, double snr_lo = 0, double snr_hi = 25);
 CtxSetup setup_of(const jmd::Mode &m);
 std::string mode_text(const jmd::Mode &m);
+std::string ctx_name(int ctx);
 uint32_t read_ctx(Harness &h, int ctx, uint32_t offset);
 void wait_pending_clear(Harness &h, int ctx);
 void clear_stats(Harness &h, int ctx);

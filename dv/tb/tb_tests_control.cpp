@@ -13,8 +13,6 @@ namespace {
 
 using jmd::Mode;
 
-std::string ctx_name(int c) { return "ctx=" + std::to_string(c); }
-
 std::string offset_text(long d) { return d < 0 ? std::to_string(d) : "+" + std::to_string(d); }
 
 // Handshakes at the ports. A register write is logged in the cycle in which the

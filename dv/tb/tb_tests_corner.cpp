@@ -23,8 +23,6 @@ int64_t sat(int64_t x, int w) {
 }
 int64_t satu(int64_t x, int w) { return std::clamp<int64_t>(x, 0, (int64_t(1) << w) - 1); }
 
-std::string ctx_name(int ctx) { return "ctx=" + std::to_string(ctx); }
-
 std::vector<int> k_values(const jmd::Build &b) {
   std::vector<int> ks;
   for (int k : {4, 8, 16})

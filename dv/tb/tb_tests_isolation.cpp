@@ -112,8 +112,6 @@ std::string pct(double v) {
   return text;
 }
 
-std::string ctx_name(int c) { return "ctx=" + std::to_string(c); }
-
 int words_of(const Mode &m, int vectors) { return (vectors * m.llrs_per_vector() + 31) / 32; }
 
 int min_reserve(const Mode &m) { return (words_of(m, 16) + 15) / 16 + 1; }

@@ -11,8 +11,6 @@ namespace {
 
 using jmd::Mode;
 
-std::string ctx_name(int c) { return "ctx=" + std::to_string(c); }
-
 int words_of(const Mode &m, int vectors) { return (vectors * m.llrs_per_vector() + 31) / 32; }
 
 // Vectors of a sequence of blocks that issue into `words` free egress words,

@@ -12,8 +12,6 @@ namespace {
 
 using jmd::Mode;
 
-std::string ctx_name(int c) { return "ctx=" + std::to_string(c); }
-
 // Outcomes that differ from the specification, failed together at the end
 struct Findings {
   Harness &h;

@@ -70,8 +70,6 @@ class RegLog {
   size_t answered_ = 0;
 };
 
-std::string ctx_name(int ctx) { return "ctx=" + std::to_string(ctx); }
-
 // A write, and a read whose address is accepted read_lag cycles after both
 // write channels. Checks that the accesses were placed as asked: the read
 // samples read_lag cycles after the write is performed.

@@ -14,8 +14,6 @@ namespace {
 using jmd::Cplx;
 using jmd::Mode;
 
-std::string ctx_name(int c) { return "ctx=" + std::to_string(c); }
-
 // Read addresses accepted on AR, by context
 struct ReadCount {
   explicit ReadCount(int n) : reads(n, 0), ring_reads(n, 0), last(n, -1) {}

@@ -37,8 +37,6 @@ long plusarg_long(const std::string &name, long fallback) {
   return fallback;
 }
 
-std::string who(int c) { return "ctx=" + std::to_string(c); }
-
 int words_of(const Mode &m, int vectors) { return (vectors * m.llrs_per_vector() + 31) / 32; }
 int min_reserve(const Mode &m) { return (words_of(m, 16) + 15) / 16 + 1; }
 
@@ -160,7 +158,7 @@ class Soak {
   void reinject_errors();
 
   void note(int c, const std::string &what) const {
-    if (trace) std::printf("soak: cycle %ld %s %s\n", env.cycle(), who(c).c_str(), what.c_str());
+    if (trace) std::printf("soak: cycle %ld %s %s\n", env.cycle(), ctx_name(c).c_str(), what.c_str());
   }
   bool trace = false;
 
@@ -276,7 +274,7 @@ void Soak::monitor() {
   if (p.llr_tvalid && p.llr_tready && int(p.llr_tid) < n) {
     const int c = int(p.llr_tid);
     if (closed[c])
-      env.fail(who(c) + ": LLR beat after the context's abort and before it was enabled again");
+      env.fail(ctx_name(c) + ": LLR beat after the context's abort and before it was enabled again");
     if (owed_since[c] >= 0) {
       owed_since[c] = now;
       deadline[c] = now + bound[c];
@@ -314,7 +312,7 @@ void Soak::monitor() {
     if (was_committed[c] && rate[c] == 0 && wait.cycles > uncommitted.cycles) uncommitted = wait;
     if (now > deadline[c]) {
       const ExpectedBlock *head = h.sb.head(c);
-      env.fail(who(c) + ": no LLR beat for " + std::to_string(waited) + " cycles (bound " +
+      env.fail(ctx_name(c) + ": no LLR beat for " + std::to_string(waited) + " cycles (bound " +
                std::to_string(deadline[c] - owed_since[c]) + ") with LLR credit " + std::to_string(h.dec.granted(c)) +
                " and a group of block " + std::to_string(head->id) + " sent, " + std::to_string(head->offset) + " of " +
                std::to_string(head->llrs.size()) + " LLRs delivered" + h.describe());
@@ -338,7 +336,7 @@ void Soak::ev_commit(int c) {
   for (int round = 0; round < count; round++) {
     if (round > 0) h.send(c, draw_length(), random_channel(h, 3, 25));
     env.wait_until([&] { return h.est.unposted(c) == 0 && !h.est.doorbell_pending(c); }, 400000,
-                   who(c) + " descriptors to be posted before a commit");
+                   ctx_name(c) + " descriptors to be posted before a commit");
     const uint32_t base = reg::ctx(c, 0);
     const uint32_t before = h.regs.read(base + reg::kCfgStatus);
     const uint16_t prod = h.est.prod(c);
@@ -351,13 +349,13 @@ void Soak::ev_commit(int c) {
       tally.commits++;
       // No descriptor is posted behind it, so it must still be pending
       if (after != (1u | uint32_t(prod) << 16))
-        env.fail(who(c) + ": CFG_STATUS " + hex(after) + " after an accepted commit with RING_PROD " + std::to_string(prod));
+        env.fail(ctx_name(c) + ": CFG_STATUS " + hex(after) + " after an accepted commit with RING_PROD " + std::to_string(prod));
     } else if (evt == reg::kEvtCfgBusy && !must_take) {
       tally.busy++;
       if ((after & 1) && (after >> 16) != (before >> 16))
-        env.fail(who(c) + ": CFG_STATUS " + hex(after) + " after a busy commit, was " + hex(before));
+        env.fail(ctx_name(c) + ": CFG_STATUS " + hex(after) + " after a busy commit, was " + hex(before));
     } else {
-      env.fail(who(c) + ": commit of " + mode_text(m) + " with CFG_STATUS " + hex(before) + " and RING_PROD " +
+      env.fail(ctx_name(c) + ": commit of " + mode_text(m) + " with CFG_STATUS " + hex(before) + " and RING_PROD " +
                std::to_string(prod) + " raised EVENT " + hex(evt));
     }
   }
@@ -388,7 +386,7 @@ void Soak::ev_invalid_commit(int c) {
   h.regs.write(base + reg::kCfgCommit, 1);
   const uint32_t evt = h.regs.read(base + reg::kEvent) & (reg::kEvtCfgErr | reg::kEvtCfgBusy);
   if (evt != reg::kEvtCfgErr)
-    env.fail(who(c) + ": commit of the invalid CFG " + hex(word) + " raised EVENT " + hex(evt) + ", expected CFG_ERR");
+    env.fail(ctx_name(c) + ": commit of the invalid CFG " + hex(word) + " raised EVENT " + hex(evt) + ", expected CFG_ERR");
   h.regs.write(base + reg::kEvent, evt);
   tally.invalid++;
 }
@@ -424,23 +422,23 @@ void Soak::finish_stop(int c) {
   const uint32_t state = h.regs.read(base + reg::kCtxState);
   const uint32_t epoch = reset ? (epoch_before[c] + 1) & 0xF : epoch_before[c];
   if (state != (reg::kDisabled | epoch << 8))
-    env.fail(who(c) + ": CTX_STATE " + hex(state) + " at the end of a " + (reset ? "reset" : "drain") + " from epoch " +
+    env.fail(ctx_name(c) + ": CTX_STATE " + hex(state) + " at the end of a " + (reset ? "reset" : "drain") + " from epoch " +
              std::to_string(epoch_before[c]));
   const uint32_t done = reset ? reg::kEvtResetDone : reg::kEvtDrainDone;
   const uint32_t evt = h.regs.read(base + reg::kEvent);
-  if (!(evt & done)) env.fail(who(c) + ": EVENT " + hex(evt) + " at the end of a " + (reset ? "reset" : "drain"));
+  if (!(evt & done)) env.fail(ctx_name(c) + ": EVENT " + hex(evt) + " at the end of a " + (reset ? "reset" : "drain"));
   h.regs.write(base + reg::kEvent, evt);
   h.memory.error_cycle[c] = -1;
-  h.expect_reg(base + reg::kFault, 0, who(c) + " FAULT after a drain or reset");
-  h.expect_reg(base + reg::kRingProd, 0, who(c) + " RING_PROD after a drain or reset");
-  h.expect_reg(base + reg::kRingCons, 0, who(c) + " RING_CONS after a drain or reset");
-  h.expect_reg(base + reg::kCfgStatus, 0, who(c) + " CFG_STATUS after a drain or reset");
+  h.expect_reg(base + reg::kFault, 0, ctx_name(c) + " FAULT after a drain or reset");
+  h.expect_reg(base + reg::kRingProd, 0, ctx_name(c) + " RING_PROD after a drain or reset");
+  h.expect_reg(base + reg::kRingCons, 0, ctx_name(c) + " RING_CONS after a drain or reset");
+  h.expect_reg(base + reg::kCfgStatus, 0, ctx_name(c) + " CFG_STATUS after a drain or reset");
   if (!reset) {
     const long delivered = h.sb.blocks_done[c] - blocks_at_clear[c];
     const uint32_t qr = h.regs.read(base + reg::kStatQr);
     const uint32_t blk = h.regs.read(base + reg::kStatBlk);
     if (qr != uint32_t(delivered) || blk != uint32_t(delivered))
-      env.fail(who(c) + ": drain delivered " + std::to_string(delivered) +
+      env.fail(ctx_name(c) + ": drain delivered " + std::to_string(delivered) +
                " blocks since the last STAT_CLR, but STAT_QR is " + std::to_string(qr) + " and STAT_BLK " +
                std::to_string(blk));
     h.chan.discard(c);
@@ -472,17 +470,17 @@ void Soak::force_drops(int c, int count) {
     for (auto &f : v.feeds) f = uint32_t(env.rng()());
     h.chan.force(v);
   }
-  env.wait_until([&] { return h.chan.sent[c] >= sent + count; }, 20000, who(c) + " forced vectors to be sent");
+  env.wait_until([&] { return h.chan.sent[c] >= sent + count; }, 20000, ctx_name(c) + " forced vectors to be sent");
   const long start = env.cycle();
   while (h.regs.read(addr) != before + uint32_t(count)) {
     if (env.cycle() - start > 2000)
-      env.fail(who(c) + ": STAT_DROP " + std::to_string(h.regs.read(addr)) + " after " + std::to_string(count) +
+      env.fail(ctx_name(c) + ": STAT_DROP " + std::to_string(h.regs.read(addr)) + " after " + std::to_string(count) +
                " vectors sent while the context stopped, was " + std::to_string(before));
   }
   env.run(200);
   const uint32_t later = h.regs.read(addr);
   if (later != before + uint32_t(count))
-    env.fail(who(c) + ": STAT_DROP moved on to " + std::to_string(later) + " after " + std::to_string(count) + " drops from " +
+    env.fail(ctx_name(c) + ": STAT_DROP moved on to " + std::to_string(later) + " after " + std::to_string(count) + " drops from " +
              std::to_string(before));
   tally.drops += count;
 }
@@ -525,15 +523,15 @@ void Soak::recover(int c) {
   const uint32_t base = reg::ctx(c, 0);
   if ((h.regs.read(base + reg::kCtxState) & 7) != reg::kFaulted) {
     if (env.cycle() - h.memory.error_cycle[c] > 20000)
-      env.fail(who(c) + ": not FAULTED 20000 cycles after the error answer to its read at cycle " +
+      env.fail(ctx_name(c) + ": not FAULTED 20000 cycles after the error answer to its read at cycle " +
                std::to_string(h.memory.error_cycle[c]));
     return;
   }
   note(c, "faulted, read error answered at cycle " + std::to_string(h.memory.error_cycle[c]));
-  h.expect_reg(base + reg::kFault, reg::kFaultAxi, who(c) + " FAULT after an AXI error on its own read");
-  if (!(h.regs.read(base + reg::kEvent) & reg::kEvtFault)) env.fail(who(c) + ": EVENT.FAULT not set on its fault");
+  h.expect_reg(base + reg::kFault, reg::kFaultAxi, ctx_name(c) + " FAULT after an AXI error on its own read");
+  if (!(h.regs.read(base + reg::kEvent) & reg::kEvtFault)) env.fail(ctx_name(c) + ": EVENT.FAULT not set on its fault");
   const uint32_t irq = h.regs.read(reg::kIrqStatus);
-  if (!((irq >> c) & 1)) env.fail("IRQ_STATUS " + hex(irq) + " without the bit of faulted " + who(c));
+  if (!((irq >> c) & 1)) env.fail("IRQ_STATUS " + hex(irq) + " without the bit of faulted " + ctx_name(c));
   h.chan.discard(c);
   phase[c] = Phase::stopped;
   if (env.chance(0.5)) force_drops(c, env.uniform(1, 3));
@@ -558,7 +556,7 @@ void Soak::service() {
   const uint32_t irq = h.regs.read(reg::kIrqStatus);
   for (int c = 0; c < n; c++)
     if (((irq >> c) & 1) && h.memory.error_cycle[c] < 0)
-      env.fail("IRQ_STATUS " + hex(irq) + " shows a fault on " + who(c) + ", none of whose reads failed");
+      env.fail("IRQ_STATUS " + hex(irq) + " shows a fault on " + ctx_name(c) + ", none of whose reads failed");
   for (int c = 0; c < n; c++) {
     if (phase[c] == Phase::armed && h.memory.error_cycle[c] >= 0) recover(c);
     if (phase[c] != Phase::resetting && phase[c] != Phase::draining) continue;
@@ -566,7 +564,7 @@ void Soak::service() {
     if (seen && (h.regs.read(reg::ctx(c, reg::kCtxState)) & 7) == reg::kDisabled) {
       finish_stop(c);
     } else if (env.cycle() - stop_cycle[c] > stop_limit(c)) {
-      env.fail(who(c) + ": " + (phase[c] == Phase::resetting ? "reset" : "drain") + " not complete after " +
+      env.fail(ctx_name(c) + ": " + (phase[c] == Phase::resetting ? "reset" : "drain") + " not complete after " +
                std::to_string(env.cycle() - stop_cycle[c]) + " cycles" + h.describe());
     }
   }
@@ -612,7 +610,7 @@ void Soak::ev_violation(int c) {
   const long sent = h.chan.violations_sent;
   note(c, "protocol violation " + std::to_string(kind) + " other " + std::to_string(other));
   h.chan.inject(c, kinds[kind], other, -1);
-  env.wait_until([&] { return h.chan.violations_sent > sent; }, 400000, who(c) + " protocol violation to be sent");
+  env.wait_until([&] { return h.chan.violations_sent > sent; }, 400000, ctx_name(c) + " protocol violation to be sent");
   if (kinds[kind] == Violation::tdest_mismatch)
     ambiguous.push_back(Ambiguous{c, other});
   else
@@ -664,7 +662,7 @@ void Soak::check_proto(bool final) {
     long maybe = 0;
     for (const Ambiguous &a : ambiguous) maybe += (a.a == c && a.live_a) || (a.b == c && a.live_b);
     if (seen < proto[c] || seen > proto[c] + maybe)
-      env.fail(who(c) + ": STAT_PROTO " + std::to_string(seen) + ", expected " + std::to_string(proto[c]) + " plus up to " +
+      env.fail(ctx_name(c) + ": STAT_PROTO " + std::to_string(seen) + ", expected " + std::to_string(proto[c]) + " plus up to " +
                std::to_string(maybe) + " TDEST mismatches");
     total += seen;
     definite += proto[c];
@@ -702,17 +700,17 @@ void Soak::final_phase() {
     const long blocks = h.sb.blocks_done[c] - blocks_at_clear[c];
     const long vectors = h.sb.vectors_done[c] - vectors_at_clear[c];
     const uint32_t base = reg::ctx(c, 0);
-    h.expect_reg(base + reg::kStatVec, uint32_t(vectors), who(c) + " STAT_VEC");
-    h.expect_reg(base + reg::kStatBlk, uint32_t(blocks), who(c) + " STAT_BLK");
-    h.expect_reg(base + reg::kStatQr, uint32_t(blocks), who(c) + " STAT_QR");
-    h.expect_reg(base + reg::kStatDrop, 0, who(c) + " STAT_DROP");
-    h.expect_reg(base + reg::kFault, 0, who(c) + " FAULT");
-    h.expect_reg(base + reg::kEvent, 0, who(c) + " EVENT");
+    h.expect_reg(base + reg::kStatVec, uint32_t(vectors), ctx_name(c) + " STAT_VEC");
+    h.expect_reg(base + reg::kStatBlk, uint32_t(blocks), ctx_name(c) + " STAT_BLK");
+    h.expect_reg(base + reg::kStatQr, uint32_t(blocks), ctx_name(c) + " STAT_QR");
+    h.expect_reg(base + reg::kStatDrop, 0, ctx_name(c) + " STAT_DROP");
+    h.expect_reg(base + reg::kFault, 0, ctx_name(c) + " FAULT");
+    h.expect_reg(base + reg::kEvent, 0, ctx_name(c) + " EVENT");
     const uint32_t state = h.regs.read(base + reg::kCtxState);
-    if ((state & 7) != reg::kRunning) env.fail(who(c) + ": CTX_STATE " + hex(state) + " at the end, expected RUNNING");
+    if ((state & 7) != reg::kRunning) env.fail(ctx_name(c) + ": CTX_STATE " + hex(state) + " at the end, expected RUNNING");
     const uint16_t cons = uint16_t(h.regs.read(base + reg::kRingCons));
     if (cons != h.est.prod(c))
-      env.fail(who(c) + ": RING_CONS " + std::to_string(cons) + " with every block delivered, RING_PROD " +
+      env.fail(ctx_name(c) + ": RING_CONS " + std::to_string(cons) + " with every block delivered, RING_PROD " +
                std::to_string(h.est.prod(c)));
   }
   check_proto(true);
@@ -726,19 +724,19 @@ void Soak::final_phase() {
   for (int c : all) {
     held[c] = h.dec.granted(c);
     if (h.commit(c, make_mode(4, 4, 1, 4)))
-      env.fail(who(c) + ": commit of the credit-check mode rejected");
+      env.fail(ctx_name(c) + ": commit of the credit-check mode rejected");
     if (held[c] > 0) h.send(c, held[c], random_channel(h, 10, 25));
   }
   h.env.wait_until([&] { return h.sb.pending() == 0; }, 400000, "blocks that spend exactly the LLR credit each sink holds");
   std::vector<long> beats(n);
   for (int c : all) {
     beats[c] = h.dec.beats[c];
-    if (h.dec.granted(c) != 0) env.fail(who(c) + ": sink still holds LLR credit after the block that spends it all");
+    if (h.dec.granted(c) != 0) env.fail(ctx_name(c) + ": sink still holds LLR credit after the block that spends it all");
     h.send(c, 1, random_channel(h, 10, 25));
   }
   env.run(3000);
   for (int c : all)
-    if (h.dec.beats[c] != beats[c]) env.fail(who(c) + ": LLR beat beyond the credit its sink granted");
+    if (h.dec.beats[c] != beats[c]) env.fail(ctx_name(c) + ": LLR beat beyond the credit its sink granted");
   for (int c : all) h.dec.withhold[c] = false;
   h.wait_done(100000, "the blocks sent once LLR credit returned");
 
@@ -751,11 +749,11 @@ void Soak::final_phase() {
       h.reset_ctx(c, true);
     const uint32_t base = reg::ctx(c, 0);
     h.expect_reg(base + reg::kCtxState, reg::kDisabled | (h.regs.read(base + reg::kCtxState) & 0xF00),
-                 who(c) + " CTX_STATE at the end");
-    h.expect_reg(base + reg::kCfgStatus, 0, who(c) + " CFG_STATUS at the end");
-    h.expect_reg(base + reg::kFault, 0, who(c) + " FAULT at the end");
+                 ctx_name(c) + " CTX_STATE at the end");
+    h.expect_reg(base + reg::kCfgStatus, 0, ctx_name(c) + " CFG_STATUS at the end");
+    h.expect_reg(base + reg::kFault, 0, ctx_name(c) + " FAULT at the end");
     h.sb.allow_drop(c);
-    if (h.sb.flush(c, "final drain")) env.fail(who(c) + ": a block left over after its final drain or reset");
+    if (h.sb.flush(c, "final drain")) env.fail(ctx_name(c) + ": a block left over after its final drain or reset");
   }
 
   // Idle: no movement on any port, read master quiet, pools back
@@ -785,7 +783,7 @@ void Soak::final_phase() {
   env.run(2000);
   for (int c : all)
     if (h.chan.credits(c) != 64)
-      env.fail(who(c) + ": " + std::to_string(h.chan.credits(c)) + " sample credits after ENABLE at the end, expected 64");
+      env.fail(ctx_name(c) + ": " + std::to_string(h.chan.credits(c)) + " sample credits after ENABLE at the end, expected 64");
   for (int c : all) h.drain_ctx(c);
 }
 
@@ -804,7 +802,7 @@ void Soak::run() {
     reserves += reserve[c];
     const int egress_ceiling = env.uniform(0, 16);
     h.regs.write(reg::ctx(c, reg::kEgrRsv), uint32_t(reserve[c]) | uint32_t(egress_ceiling) << 16);
-    h.expect_reg(reg::ctx(c, reg::kEgrRsv), uint32_t(reserve[c]) | uint32_t(egress_ceiling) << 16, who(c) + " EGR_RSV");
+    h.expect_reg(reg::ctx(c, reg::kEgrRsv), uint32_t(reserve[c]) | uint32_t(egress_ceiling) << 16, ctx_name(c) + " EGR_RSV");
   }
   int committed = 0;
   for (int c = 0; c < n; c++) {
@@ -823,7 +821,7 @@ void Soak::run() {
   for (int c = 0; c < n; c++) {
     configure(c, true);
     h.regs.write(reg::ctx(c, reg::kRate), uint32_t(rate[c]) | uint32_t(ceiling[c]) << 16);
-    h.info("soak: " + who(c) + " " + mode_text(h.mode(c)) + ", weight " + std::to_string(weight[c]) + ", rate " +
+    h.info("soak: " + ctx_name(c) + " " + mode_text(h.mode(c)) + ", weight " + std::to_string(weight[c]) + ", rate " +
            std::to_string(rate[c]) + ", ceiling " + std::to_string(ceiling[c]) + ", egress reserve " +
            std::to_string(reserve[c]) + ", LLR window " + std::to_string(base_window[c]) +
            (violator[c] ? ", protocol violations" : "") + ", watchdog " + std::to_string(bound[c]) + " cycles");
