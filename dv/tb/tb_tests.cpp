@@ -97,6 +97,36 @@ std::shared_ptr<WithholdToggle> toggle_withhold(Harness &h, const std::vector<in
   return toggle;
 }
 
+std::shared_ptr<HoldWatch> watch_llr_hold(Harness &h) {
+  auto w = std::make_shared<HoldWatch>();
+  Harness *hp = &h;
+  h.env.every_cycle([w, hp] {
+    const Ports &p = hp->env.ports();
+    if (!p.rst_n) {
+      w->waiting = false;
+      return;
+    }
+    if (w->waiting) {
+      const Ports &b = w->beat;
+      const std::string was = "the LLR beat of TID " + std::to_string(b.llr_tid) + " offered without TREADY";
+      if (!p.llr_tvalid) hp->env.fail(was + " was withdrawn (o_llr_tvalid fell before i_llr_tready)");
+      if (p.llr_tdata != b.llr_tdata || p.llr_tkeep != b.llr_tkeep || p.llr_tlast != b.llr_tlast ||
+          p.llr_tid != b.llr_tid)
+        hp->env.fail(was + " changed before it was taken: TID " + std::to_string(b.llr_tid) + " to " +
+                     std::to_string(p.llr_tid) + ", TKEEP " + hex(b.llr_tkeep) + " to " + hex(p.llr_tkeep) +
+                     ", TLAST " + std::to_string(b.llr_tlast) + " to " + std::to_string(p.llr_tlast));
+      w->held++;
+      w->run++;
+      w->longest = std::max(w->longest, w->run);
+    } else {
+      w->run = 0;
+    }
+    w->waiting = p.llr_tvalid && !p.llr_tready;
+    if (w->waiting) w->beat = p;
+  });
+  return w;
+}
+
 namespace {
 
 // Steady-state rate from block completions: (cycles, vectors) between two completions

@@ -37,4 +37,15 @@ struct WithholdToggle {
 };
 std::shared_ptr<WithholdToggle> toggle_withhold(Harness &h, const std::vector<int> &ctxs);
 
+// An LLR beat offered while TREADY is low must stay on the bus unchanged until
+// taken. `held` counts the cycles a beat waited, `longest` the longest wait.
+struct HoldWatch {
+  bool waiting = false;
+  Ports beat;
+  long held = 0;
+  long run = 0;
+  long longest = 0;
+};
+std::shared_ptr<HoldWatch> watch_llr_hold(Harness &h);
+
 }  // namespace tb

@@ -621,43 +621,6 @@ void test_mem_err_resetting(Harness &h) {
 // ---------------------------------------------------------------------------
 // LLR port
 
-// An LLR beat offered while TREADY is low stays on the bus unchanged until taken
-struct HoldWatch {
-  bool waiting = false;
-  Ports beat;
-  long held = 0;
-  long run = 0;
-  long longest = 0;
-};
-
-std::shared_ptr<HoldWatch> watch_llr_hold(Harness &h) {
-  auto w = std::make_shared<HoldWatch>();
-  Harness *hp = &h;
-  h.env.every_cycle([w, hp] {
-    const Ports &p = hp->env.ports();
-    if (!p.rst_n) {
-      w->waiting = false;
-      return;
-    }
-    if (w->waiting) {
-      const Ports &b = w->beat;
-      const std::string was = "the LLR beat of TID " + std::to_string(b.llr_tid) + " offered without TREADY";
-      if (!p.llr_tvalid) hp->env.fail(was + " was withdrawn");
-      if (p.llr_tdata != b.llr_tdata || p.llr_tkeep != b.llr_tkeep || p.llr_tlast != b.llr_tlast ||
-          p.llr_tid != b.llr_tid)
-        hp->env.fail(was + " changed before it was taken");
-      w->held++;
-      w->run++;
-      w->longest = std::max(w->longest, w->run);
-    } else {
-      w->run = 0;
-    }
-    w->waiting = p.llr_tvalid && !p.llr_tready;
-    if (w->waiting) w->beat = p;
-  });
-  return w;
-}
-
 // TREADY low for stretches of 1 to 10, 50 to 300 and 1,000 to 3,000 cycles
 struct Stalls {
   bool on = true;

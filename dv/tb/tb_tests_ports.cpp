@@ -51,42 +51,9 @@ std::vector<int> split_blocks(Harness &h, int total) {
   return lengths;
 }
 
-// An LLR beat offered while TREADY is low must stay on the bus unchanged until taken
-struct HoldWatch {
-  bool waiting = false;
-  Ports beat;
-  long held_cycles = 0;
-};
-
-std::shared_ptr<HoldWatch> watch_llr_hold(Harness &h) {
-  auto w = std::make_shared<HoldWatch>();
-  Harness *hp = &h;
-  h.env.every_cycle([w, hp] {
-    const Ports &p = hp->env.ports();
-    if (!p.rst_n) {
-      w->waiting = false;
-      return;
-    }
-    if (w->waiting) {
-      const Ports &b = w->beat;
-      const std::string was = "the LLR beat of TID " + std::to_string(b.llr_tid) + " offered without TREADY";
-      if (!p.llr_tvalid) hp->env.fail(was + " was withdrawn (o_llr_tvalid fell before i_llr_tready)");
-      if (p.llr_tdata != b.llr_tdata || p.llr_tkeep != b.llr_tkeep || p.llr_tlast != b.llr_tlast ||
-          p.llr_tid != b.llr_tid)
-        hp->env.fail(was + " changed before it was taken: TID " + std::to_string(b.llr_tid) + " to " +
-                     std::to_string(p.llr_tid) + ", TKEEP " + hex(b.llr_tkeep) + " to " + hex(p.llr_tkeep) +
-                     ", TLAST " + std::to_string(b.llr_tlast) + " to " + std::to_string(p.llr_tlast));
-      w->held_cycles++;
-    }
-    w->waiting = p.llr_tvalid && !p.llr_tready;
-    if (w->waiting) w->beat = p;
-  });
-  return w;
-}
-
 void expect_held(Harness &h, const HoldWatch &w) {
-  h.info("LLR beats waited on TREADY in " + std::to_string(w.held_cycles) + " cycles, each held unchanged");
-  if (w.held_cycles == 0) h.env.fail("no LLR beat ever waited on TREADY, so the hold check saw nothing");
+  h.info("LLR beats waited on TREADY in " + std::to_string(w.held) + " cycles, each held unchanged");
+  if (w.held == 0) h.env.fail("no LLR beat ever waited on TREADY, so the hold check saw nothing");
 }
 
 // ---------------------------------------------------------------------------
