@@ -26,6 +26,8 @@ int gray_bit(int s, int pam, int bits, int t) {
   return (g >> (bits - 1 - t)) & 1;
 }
 
+uint64_t channel_bytes(const jmd::Mode &m) { return (16 + 4 * uint64_t(m.nr * m.nt) + 15) & ~uint64_t(15); }
+
 Harness::Harness(Device &device, const std::string &test, uint64_t seed, const jmd::Build &b)
     : env(device, test, seed),
       build(b),
@@ -183,8 +185,7 @@ Block &Harness::send(int ctx, int len, const Channel &ch) {
   b.nv = ch.nv_override >= 0 ? uint32_t(ch.nv_override) : uint32_t(std::llround(nv_true));
 
   // Channel block in memory
-  const size_t size = (16 + 4 * size_t(m.nr * m.nt) + 15) & ~size_t(15);
-  std::vector<uint8_t> bytes = junk_bytes(size);
+  std::vector<uint8_t> bytes = junk_bytes(channel_bytes(m));
   for (int i = 0; i < 4; i++) bytes[i] = uint8_t(b.nv >> (8 * i));
   for (int i = 0; i < m.nr; i++)
     for (int j = 0; j < m.nt; j++) {

@@ -150,4 +150,7 @@ class VectorTimes {
 // Gray-mapped bit t (MSB first) of odd PAM symbol s
 int gray_bit(int s, int pam, int bits, int t);
 
+// Bytes of a channel block in memory, padded to whole 16-byte beats
+uint64_t channel_bytes(const jmd::Mode &m);
+
 }  // namespace tb

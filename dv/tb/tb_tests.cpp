@@ -58,6 +58,10 @@ std::string mode_text(const Mode &m) {
 
 std::string ctx_name(int ctx) { return "ctx=" + std::to_string(ctx); }
 
+int words_of(const Mode &m, int vectors) { return (vectors * m.llrs_per_vector() + 31) / 32; }
+
+int min_reserve(const Mode &m) { return (words_of(m, 16) + 15) / 16 + 1; }
+
 uint32_t read_ctx(Harness &h, int ctx, uint32_t offset) { return h.regs.read(reg::ctx(ctx, offset)); }
 
 void wait_pending_clear(Harness &h, int ctx) {
@@ -837,7 +841,7 @@ void test_axi_error(Harness &h) {
       Block &b = h.send(c, h.env.uniform(10, 50), random_channel(h));
       // SLVERR on one beat of context 1's third channel block
       if (c == 1 && k == 2) {
-        const uint64_t size = (16 + 4 * uint64_t(b.mode.nr * b.mode.nt) + 15) & ~uint64_t(15);
+        const uint64_t size = channel_bytes(b.mode);
         h.memory.inject_error(b.channel_addr + 16 * uint64_t(h.env.uniform(0, int(size / 16) - 1)), 16, 2);
       }
     }

@@ -24,6 +24,11 @@ Channel random_channel(Harness &h, double snr_lo = 0, double snr_hi = 25);
 CtxSetup setup_of(const jmd::Mode &m);
 std::string mode_text(const jmd::Mode &m);
 std::string ctx_name(int ctx);
+
+// Egress words of a group of `vectors` LLR vectors, and the minimum egress
+// reserve of a mode in pages, ceil(G / 16) + 1 for a 16-vector group of G words
+int words_of(const jmd::Mode &m, int vectors);
+int min_reserve(const jmd::Mode &m);
 uint32_t read_ctx(Harness &h, int ctx, uint32_t offset);
 void wait_pending_clear(Harness &h, int ctx);
 void clear_stats(Harness &h, int ctx);

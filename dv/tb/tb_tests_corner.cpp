@@ -593,7 +593,7 @@ void test_corner_modes(Harness &h) {
 // Context reset with its work in each part of the pipeline while others run
 
 uint64_t channel_end(const Block &bk) {
-  return bk.channel_addr + ((16 + 4 * uint64_t(bk.mode.nr * bk.mode.nt) + 15) & ~uint64_t(15));
+  return bk.channel_addr + channel_bytes(bk.mode);
 }
 
 void wait_stat_change(Harness &h, int ctx, uint32_t offset, uint32_t from, long limit, const std::string &what) {

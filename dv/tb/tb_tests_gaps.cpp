@@ -19,10 +19,6 @@ namespace {
 
 using jmd::Mode;
 
-uint64_t channel_bytes(const Mode &m) { return (16 + 4 * uint64_t(m.nr * m.nt) + 15) & ~uint64_t(15); }
-
-int min_reserve(const Mode &m) { return (m.nt * m.bits_per_dim() + 15) / 16 + 1; }
-
 void expect_stat(Harness &h, bool ok, const std::string &what) {
   if (!ok) h.env.fail("the stimulus missed its aim: " + what);
 }

@@ -112,10 +112,6 @@ std::string pct(double v) {
   return text;
 }
 
-int words_of(const Mode &m, int vectors) { return (vectors * m.llrs_per_vector() + 31) / 32; }
-
-int min_reserve(const Mode &m) { return (words_of(m, 16) + 15) / 16 + 1; }
-
 // Vectors of a sequence of blocks that can issue into `words` free egress words,
 // groups of 16 in order, stopping at the first group that does not fit
 long vectors_that_fit(const Mode &m, const std::vector<int> &lengths, int words) {

@@ -15,10 +15,6 @@ namespace {
 
 using jmd::Mode;
 
-uint64_t channel_bytes(const Mode &m) { return (16 + 4 * uint64_t(m.nr * m.nt) + 15) & ~uint64_t(15); }
-
-int min_reserve(const Mode &m) { return (m.nt * m.bits_per_dim() + 15) / 16 + 1; }
-
 // ---------------------------------------------------------------------------
 // Read log with the AXI_LIMIT values in force and the quiet windows after error beats
 

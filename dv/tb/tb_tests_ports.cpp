@@ -11,8 +11,6 @@ namespace {
 
 using jmd::Mode;
 
-int words_of(const Mode &m, int vectors) { return (vectors * m.llrs_per_vector() + 31) / 32; }
-
 // Vectors of a sequence of blocks that issue into `words` free egress words,
 // groups of 16 in order, up to the first group that does not fit
 long vectors_that_fit(const Mode &m, const std::vector<int> &lengths, int words) {
@@ -284,7 +282,7 @@ void test_ports_axi_resp(Harness &h) {
       if (c != victim && read_ctx(h, c, reg::kFault) == 0)
         for (int k = 0; k < 2; k++) h.send(c, h.env.uniform(10, 50), random_channel(h));
     Block &bk = h.send(victim, 30, random_channel(h));
-    const uint64_t size = (16 + 4 * uint64_t(bk.mode.nr * bk.mode.nt) + 15) & ~uint64_t(15);
+    const uint64_t size = channel_bytes(bk.mode);
     const uint64_t at = last_beat ? bk.channel_addr + size - 16 : bk.channel_addr;
     mem.inject_error(at, 16, resp);
     h.sb.allow_drop(victim);

@@ -73,8 +73,7 @@ void send_mismatched(Harness &h, int ctx, int desc_len, int stream_len, int expe
     for (auto &e : row) e = Cplx{clip16(gauss(rng) * 1600.0), clip16(gauss(rng) * 1600.0)};
   const double sigma2 = m.nt * 0.61 / std::pow(10.0, 1.5);
   const uint32_t nv = uint32_t(std::llround(sigma2 * 4194304.0));
-  const size_t size = (16 + 4 * size_t(m.nr * m.nt) + 15) & ~size_t(15);
-  std::vector<uint8_t> bytes(size);
+  std::vector<uint8_t> bytes(channel_bytes(m));
   for (auto &x : bytes) x = uint8_t(rng());
   for (int i = 0; i < 4; i++) bytes[i] = uint8_t(nv >> (8 * i));
   for (int i = 0; i < m.nr; i++)

@@ -37,8 +37,6 @@ long plusarg_long(const std::string &name, long fallback) {
   return fallback;
 }
 
-int words_of(const Mode &m, int vectors) { return (vectors * m.llrs_per_vector() + 31) / 32; }
-int min_reserve(const Mode &m) { return (words_of(m, 16) + 15) / 16 + 1; }
 
 enum class Phase { running, armed, stopped, resetting, draining };
 
@@ -504,7 +502,7 @@ void Soak::ev_axi_error(int c) {
   } else {
     Block &bk = h.send(c, draw_length(), random_channel(h, 3, 25));
     h.sb.allow_drop(c);
-    const uint64_t size = (16 + 4 * uint64_t(bk.mode.nr * bk.mode.nt) + 15) & ~uint64_t(15);
+    const uint64_t size = channel_bytes(bk.mode);
     const uint64_t at = bk.channel_addr + 16 * uint64_t(env.uniform(0, int(size / 16) - 1));
     note(c, std::string(resp == 2 ? "SLVERR" : "DECERR") + " armed on the channel block beat at " + hex(at));
     armed.push_back(Armed{c, at, 16, resp});
