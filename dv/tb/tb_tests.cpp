@@ -62,6 +62,31 @@ int words_of(const Mode &m, int vectors) { return (vectors * m.llrs_per_vector()
 
 int min_reserve(const Mode &m) { return (words_of(m, 16) + 15) / 16 + 1; }
 
+long vectors_that_fit(const Mode &m, const std::vector<int> &lengths, int words) {
+  long vectors = 0;
+  for (int len : lengths)
+    for (int at = 0; at < len; at += 16) {
+      const int n = std::min(16, len - at);
+      const int need = words_of(m, n);
+      if (need > words) return vectors;
+      words -= need;
+      vectors += n;
+    }
+  return vectors;
+}
+
+uint32_t settled_stat_vec(Harness &h, int ctx) {
+  uint32_t last = read_ctx(h, ctx, reg::kStatVec);
+  for (int pass = 0; pass < 20; pass++) {
+    h.env.progress();
+    h.env.run(2000);
+    const uint32_t n = read_ctx(h, ctx, reg::kStatVec);
+    if (n == last) return n;
+    last = n;
+  }
+  h.env.fail(ctx_name(ctx) + ": STAT_VEC still moving 40,000 cycles after the last sample with credits withheld");
+}
+
 uint32_t read_ctx(Harness &h, int ctx, uint32_t offset) { return h.regs.read(reg::ctx(ctx, offset)); }
 
 void wait_pending_clear(Harness &h, int ctx) {

@@ -29,6 +29,13 @@ std::string ctx_name(int ctx);
 // reserve of a mode in pages, ceil(G / 16) + 1 for a 16-vector group of G words
 int words_of(const jmd::Mode &m, int vectors);
 int min_reserve(const jmd::Mode &m);
+
+// Vectors of a sequence of blocks that issue into `words` free egress words,
+// groups of 16 in order, up to the first group that does not fit
+long vectors_that_fit(const jmd::Mode &m, const std::vector<int> &lengths, int words);
+// STAT_VEC once it has stopped moving, with the LLR credits withheld
+uint32_t settled_stat_vec(Harness &h, int ctx);
+
 uint32_t read_ctx(Harness &h, int ctx, uint32_t offset);
 void wait_pending_clear(Harness &h, int ctx);
 void clear_stats(Harness &h, int ctx);

@@ -112,38 +112,10 @@ std::string pct(double v) {
   return text;
 }
 
-// Vectors of a sequence of blocks that can issue into `words` free egress words,
-// groups of 16 in order, stopping at the first group that does not fit
-long vectors_that_fit(const Mode &m, const std::vector<int> &lengths, int words) {
-  long vectors = 0;
-  for (int len : lengths)
-    for (int at = 0; at < len; at += 16) {
-      const int n = std::min(16, len - at);
-      const int need = words_of(m, n);
-      if (need > words) return vectors;
-      words -= need;
-      vectors += n;
-    }
-  return vectors;
-}
-
 void write_egr_rsv(Harness &h, int ctx, int reserve, int ceiling) {
   const uint32_t value = uint32_t(reserve) | uint32_t(ceiling) << 16;
   h.regs.write(reg::ctx(ctx, reg::kEgrRsv), value);
   h.expect_reg(reg::ctx(ctx, reg::kEgrRsv), value, ctx_name(ctx) + " EGR_RSV");
-}
-
-// STAT_VEC once it has stopped moving, with the LLR credits withheld
-uint32_t settled_stat_vec(Harness &h, int ctx) {
-  uint32_t last = read_ctx(h, ctx, reg::kStatVec);
-  for (int pass = 0; pass < 20; pass++) {
-    h.env.progress();
-    h.env.run(2000);
-    const uint32_t n = read_ctx(h, ctx, reg::kStatVec);
-    if (n == last) return n;
-    last = n;
-  }
-  h.env.fail(ctx_name(ctx) + ": STAT_VEC still moving 40,000 cycles after the last sample with credits withheld");
 }
 
 // Waits until every context has left its first block, the start of a steady state
