@@ -58,6 +58,12 @@ std::string mode_text(const Mode &m) {
 
 std::string ctx_name(int ctx) { return "ctx=" + std::to_string(ctx); }
 
+std::string pct(double v) {
+  char text[32];
+  std::snprintf(text, sizeof text, "%.2f%%", 100.0 * v);
+  return text;
+}
+
 int words_of(const Mode &m, int vectors) { return (vectors * m.llrs_per_vector() + 31) / 32; }
 
 int min_reserve(const Mode &m) { return (words_of(m, 16) + 15) / 16 + 1; }

@@ -25,6 +25,9 @@ CtxSetup setup_of(const jmd::Mode &m);
 std::string mode_text(const jmd::Mode &m);
 std::string ctx_name(int ctx);
 
+// A fraction as a percentage with two decimals
+std::string pct(double v);
+
 // Egress words of a group of `vectors` LLR vectors, and the minimum egress
 // reserve of a mode in pages, ceil(G / 16) + 1 for a 16-vector group of G words
 int words_of(const jmd::Mode &m, int vectors);

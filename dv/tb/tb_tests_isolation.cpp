@@ -106,12 +106,6 @@ ShareRange vector_share(const std::vector<long> &cycles, long from, long to) {
   return r;
 }
 
-std::string pct(double v) {
-  char text[32];
-  std::snprintf(text, sizeof text, "%.2f%%", 100.0 * v);
-  return text;
-}
-
 void write_egr_rsv(Harness &h, int ctx, int reserve, int ceiling) {
   const uint32_t value = uint32_t(reserve) | uint32_t(ceiling) << 16;
   h.regs.write(reg::ctx(ctx, reg::kEgrRsv), value);

@@ -31,12 +31,6 @@ long removed_wait_max(int num_ctx) { return 64L * (num_ctx + 2); }
 
 uint32_t rate_word(int committed, int ceiling) { return uint32_t(committed) | uint32_t(ceiling) << 16; }
 
-std::string pct(double v) {
-  char text[32];
-  std::snprintf(text, sizeof text, "%.2f%%", 100.0 * v);
-  return text;
-}
-
 // Vector issues reported by the latency monitor, in the harness cycle that sampled them
 class IssueLog {
  public:
