@@ -64,6 +64,10 @@ std::string pct(double v) {
   return text;
 }
 
+void expect_stat(Harness &h, bool ok, const std::string &what) {
+  if (!ok) h.env.fail("the stimulus missed its aim: " + what);
+}
+
 int words_of(const Mode &m, int vectors) { return (vectors * m.llrs_per_vector() + 31) / 32; }
 
 int min_reserve(const Mode &m) { return (words_of(m, 16) + 15) / 16 + 1; }

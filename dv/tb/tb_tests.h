@@ -28,6 +28,9 @@ std::string ctx_name(int ctx);
 // A fraction as a percentage with two decimals
 std::string pct(double v);
 
+// Fails the test when the stimulus did not reach the case it was built for
+void expect_stat(Harness &h, bool ok, const std::string &what);
+
 // Egress words of a group of `vectors` LLR vectors, and the minimum egress
 // reserve of a mode in pages, ceil(G / 16) + 1 for a 16-vector group of G words
 int words_of(const jmd::Mode &m, int vectors);

@@ -19,10 +19,6 @@ namespace {
 
 using jmd::Mode;
 
-void expect_stat(Harness &h, bool ok, const std::string &what) {
-  if (!ok) h.env.fail("the stimulus missed its aim: " + what);
-}
-
 // The victim's reads end, then it is reset, its error record cleared and it is enabled again
 void recover_victim(Harness &h, ReadLog &log, int v) {
   h.chan.discard(v);

@@ -134,10 +134,6 @@ void check_channel_reads(Harness &h, const LimitLog &log, const std::vector<Exte
   }
 }
 
-void expect_stat(Harness &h, bool ok, const std::string &what) {
-  if (!ok) h.env.fail("the stimulus missed its aim: " + what);
-}
-
 // ---------------------------------------------------------------------------
 // Long latencies, reordering and interleaving across IDs, RVALID gaps, ARREADY
 // low for up to a thousand cycles and every tracker in use, on every context
