@@ -120,6 +120,16 @@ void restart_ctx(Harness &h, int ctx) {
   h.enable(ctx);
 }
 
+void expect_fault(Harness &h, int ctx, uint32_t cause, bool irq) {
+  h.wait_state(ctx, reg::kFaulted, 50000);
+  const uint32_t fault = read_ctx(h, ctx, reg::kFault);
+  if (fault != cause) h.env.fail(ctx_name(ctx) + ": FAULT " + hex(fault) + ", expected " + hex(cause));
+  const uint32_t evt = read_ctx(h, ctx, reg::kEvent);
+  if (!(evt & reg::kEvtFault)) h.env.fail(ctx_name(ctx) + ": EVENT.FAULT not set, EVENT " + hex(evt));
+  if (!((h.regs.read(reg::kIrqStatus) >> ctx) & 1)) h.env.fail("IRQ_STATUS bit " + std::to_string(ctx) + " not set on a fault");
+  if (irq && !h.env.ports().irq) h.env.fail("o_irq low with a fault event enabled");
+}
+
 std::shared_ptr<WithholdToggle> toggle_withhold(Harness &h, const std::vector<int> &ctxs) {
   auto toggle = std::make_shared<WithholdToggle>();
   toggle->on.assign(h.num_ctx, false);
@@ -854,18 +864,6 @@ void test_llr_window(Harness &h) {
   h.finish_clean(ctxs);
 }
 
-void expect_fault(Harness &h, int ctx, uint32_t cause) {
-  h.wait_state(ctx, reg::kFaulted, 50000);
-  const uint32_t fault = read_ctx(h, ctx, reg::kFault);
-  if (fault != cause)
-    h.env.fail("ctx=" + std::to_string(ctx) + ": FAULT " + hex(fault) + ", expected " + hex(cause));
-  const uint32_t evt = read_ctx(h, ctx, reg::kEvent);
-  if (!(evt & reg::kEvtFault)) h.env.fail("ctx=" + std::to_string(ctx) + ": EVENT.FAULT not set");
-  const uint32_t irq = h.regs.read(reg::kIrqStatus);
-  if (!((irq >> ctx) & 1)) h.env.fail("IRQ_STATUS bit " + std::to_string(ctx) + " not set on a fault");
-  if (!h.env.ports().irq) h.env.fail("o_irq low with a fault event enabled");
-}
-
 void test_axi_error(Harness &h) {
   h.start();
   h.memory.latency_max = 40;
@@ -881,7 +879,7 @@ void test_axi_error(Harness &h) {
       }
     }
   h.sb.allow_drop(1);
-  expect_fault(h, 1, reg::kFaultAxi);
+  expect_fault(h, 1, reg::kFaultAxi, true);
   h.info("context 1 faulted after " + std::to_string(h.sb.blocks_done[1]) + " blocks");
   h.chan.discard(1);
   h.est.hold[1] = true;
@@ -897,7 +895,7 @@ void test_axi_error(Harness &h) {
   h.memory.inject_error(slot, 16, 3);
   h.sb.allow_drop(2);
   h.est.hold[2] = false;
-  expect_fault(h, 2, reg::kFaultAxi);
+  expect_fault(h, 2, reg::kFaultAxi, true);
   h.memory.clear_errors();
 
   // Both reset, re-enabled and run again

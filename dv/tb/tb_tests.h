@@ -47,6 +47,10 @@ void wait_pending_clear(Harness &h, int ctx);
 void clear_stats(Harness &h, int ctx);
 void restart_ctx(Harness &h, int ctx);
 
+// The context goes FAULTED with FAULT equal to `cause`, EVENT.FAULT and its
+// IRQ_STATUS bit set, and o_irq high as well when `irq` is set
+void expect_fault(Harness &h, int ctx, uint32_t cause, bool irq = false);
+
 // While `on` is set for it, the LLR sink of each listed context withholds for
 // 300 to 3,000 cycles, then grants for 50 to 400, switching at `phase_end`
 struct WithholdToggle {

@@ -37,16 +37,6 @@ std::shared_ptr<ReadCount> watch_read_counts(Harness &h) {
   return log;
 }
 
-void expect_fault(Harness &h, int ctx, uint32_t cause) {
-  h.wait_state(ctx, reg::kFaulted, 50000);
-  const uint32_t base = reg::ctx(ctx, 0);
-  const uint32_t fault = h.regs.read(base + reg::kFault);
-  if (fault != cause) h.env.fail(ctx_name(ctx) + ": FAULT " + hex(fault) + ", expected " + hex(cause));
-  const uint32_t evt = h.regs.read(base + reg::kEvent);
-  if (!(evt & reg::kEvtFault)) h.env.fail(ctx_name(ctx) + ": EVENT.FAULT not set, EVENT " + hex(evt));
-  if (!((h.regs.read(reg::kIrqStatus) >> ctx) & 1)) h.env.fail("IRQ_STATUS bit " + std::to_string(ctx) + " not set on a fault");
-}
-
 // Runs a while and fails if the context issued a read in that time
 void expect_no_reads(Harness &h, const ReadCount &log, int ctx, long cycles, const std::string &why) {
   const long before = log.reads[ctx];
