@@ -9,16 +9,11 @@ namespace tb {
 
 namespace {
 
-constexpr double kAmp[3] = {0.70710678118654752, 0.31622776601683794, 0.15430334996209191};
-
 int k_code(int k) { return k == 4 ? 0 : k == 8 ? 1 : 2; }
 
-int64_t clip16(double v) {
-  const double r = std::nearbyint(v);
-  return int64_t(std::clamp(r, -32767.0, 32767.0));
-}
-
 }  // namespace
+
+int64_t clip16(double v) { return int64_t(std::clamp(std::nearbyint(v), -32767.0, 32767.0)); }
 
 int gray_bit(int s, int pam, int bits, int t) {
   const int i = (s + pam - 1) / 2;
@@ -27,6 +22,28 @@ int gray_bit(int s, int pam, int bits, int t) {
 }
 
 uint64_t channel_bytes(const jmd::Mode &m) { return (16 + 4 * uint64_t(m.nr * m.nt) + 15) & ~uint64_t(15); }
+
+void fill_channel_block(std::vector<uint8_t> &bytes, const jmd::Mode &m, uint32_t nv,
+                        const std::vector<std::vector<jmd::Cplx>> &h) {
+  for (int i = 0; i < 4; i++) bytes[i] = uint8_t(nv >> (8 * i));
+  for (int i = 0; i < m.nr; i++)
+    for (int j = 0; j < m.nt; j++) {
+      const size_t at = 16 + 4 * size_t(j * m.nr + i);
+      const uint32_t word = uint32_t(uint16_t(h[i][j].re)) | uint32_t(uint16_t(h[i][j].im)) << 16;
+      for (int k = 0; k < 4; k++) bytes[at + k] = uint8_t(word >> (8 * k));
+    }
+}
+
+SampleVector sample_vector(int ctx, long block, int index, int len, const std::vector<jmd::Cplx> &y) {
+  SampleVector sv;
+  sv.ctx = ctx;
+  sv.block = block;
+  sv.index = index;
+  sv.first = index == 0;
+  sv.last = index == len - 1;
+  for (int i = 0; i < 16; i++) sv.feeds[i] = uint32_t(uint16_t(y[i].re)) | uint32_t(uint16_t(y[i].im)) << 16;
+  return sv;
+}
 
 Harness::Harness(Device &device, const std::string &test, uint64_t seed, const jmd::Build &b)
     : env(device, test, seed),
@@ -186,13 +203,7 @@ Block &Harness::send(int ctx, int len, const Channel &ch) {
 
   // Channel block in memory
   std::vector<uint8_t> bytes = junk_bytes(channel_bytes(m));
-  for (int i = 0; i < 4; i++) bytes[i] = uint8_t(b.nv >> (8 * i));
-  for (int i = 0; i < m.nr; i++)
-    for (int j = 0; j < m.nt; j++) {
-      const size_t at = 16 + 4 * size_t(j * m.nr + i);
-      const uint32_t word = uint32_t(uint16_t(b.h[i][j].re)) | uint32_t(uint16_t(b.h[i][j].im)) << 16;
-      for (int k = 0; k < 4; k++) bytes[at + k] = uint8_t(word >> (8 * k));
-    }
+  fill_channel_block(bytes, m, b.nv, b.h);
   b.channel_addr = est.place_channel(ctx, bytes);
   est.post(ctx, b.channel_addr, len);
   b.qr = jmd::sorted_qr(build, m, b.h, b.nv);
@@ -229,8 +240,8 @@ Block &Harness::send(int ctx, int len, const Channel &ch) {
       }
       double re = 0, im = 0;
       for (int j = 0; j < m.nt; j++) {
-        const double xr = sym[2 * j] * kAmp[m.mod];
-        const double xi = sym[2 * j + 1] * kAmp[m.mod];
+        const double xr = sym[2 * j] * kSymbolAmp[m.mod];
+        const double xi = sym[2 * j + 1] * kSymbolAmp[m.mod];
         re += double(b.h[i][j].re) * xr - double(b.h[i][j].im) * xi;
         im += double(b.h[i][j].re) * xi + double(b.h[i][j].im) * xr;
       }
@@ -239,14 +250,7 @@ Block &Harness::send(int ctx, int len, const Channel &ch) {
       y[i] = jmd::Cplx{clip16(re), clip16(im)};
     }
 
-    SampleVector sv;
-    sv.ctx = ctx;
-    sv.block = b.id;
-    sv.index = v;
-    sv.first = v == 0;
-    sv.last = v == len - 1;
-    for (int i = 0; i < 16; i++) sv.feeds[i] = uint32_t(uint16_t(y[i].re)) | uint32_t(uint16_t(y[i].im)) << 16;
-    chan.push(sv);
+    chan.push(sample_vector(ctx, b.id, v, len, y));
 
     const std::vector<jmd::Cplx> ymodel(y.begin(), y.begin() + build.nr_max);
     const std::vector<int8_t> llr = expect_fn ? expect_fn(b, ymodel) : jmd::detect(build, m, b.qr, ymodel);

@@ -147,6 +147,19 @@ class VectorTimes {
   std::vector<long> llrs_;
 };
 
+// Scale of the odd PAM levels of QPSK, 16QAM and 64QAM for unit symbol energy
+inline constexpr double kSymbolAmp[3] = {0.70710678118654752, 0.31622776601683794, 0.15430334996209191};
+
+// Rounded to the nearest integer and saturated to +-32767
+int64_t clip16(double v);
+
+// NV and H ([feed][stream]) written into a channel block of channel_bytes(m)
+void fill_channel_block(std::vector<uint8_t> &bytes, const jmd::Mode &m, uint32_t nv,
+                        const std::vector<std::vector<jmd::Cplx>> &h);
+
+// Vector `index` of a block of `len` vectors on the sample stream, feeds from y
+SampleVector sample_vector(int ctx, long block, int index, int len, const std::vector<jmd::Cplx> &y);
+
 // Gray-mapped bit t (MSB first) of odd PAM symbol s
 int gray_bit(int s, int pam, int bits, int t);
 

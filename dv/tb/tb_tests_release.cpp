@@ -46,13 +46,10 @@ void expect_no_reads(Harness &h, const ReadCount &log, int ctx, long cycles, con
                ", the last at cycle " + std::to_string(log.last[ctx]));
 }
 
-int64_t clip16(double v) { return int64_t(std::clamp(std::nearbyint(v), -32767.0, 32767.0)); }
-
 // A block whose descriptor gives desc_len vectors while the stream carries
 // stream_len. The LLRs of the first expect_len vectors are expected and may be lost.
 void send_mismatched(Harness &h, int ctx, int desc_len, int stream_len, int expect_len) {
   static long next_id = 1000000;
-  static const double amp[3] = {0.70710678118654752, 0.31622776601683794, 0.15430334996209191};
   const Mode m = h.mode(ctx);
   const jmd::Build &b = h.build;
   auto &rng = h.env.rng();
@@ -65,12 +62,7 @@ void send_mismatched(Harness &h, int ctx, int desc_len, int stream_len, int expe
   const uint32_t nv = uint32_t(std::llround(sigma2 * 4194304.0));
   std::vector<uint8_t> bytes(channel_bytes(m));
   for (auto &x : bytes) x = uint8_t(rng());
-  for (int i = 0; i < 4; i++) bytes[i] = uint8_t(nv >> (8 * i));
-  for (int i = 0; i < m.nr; i++)
-    for (int j = 0; j < m.nt; j++) {
-      const uint32_t word = uint32_t(uint16_t(hm[i][j].re)) | uint32_t(uint16_t(hm[i][j].im)) << 16;
-      for (int k = 0; k < 4; k++) bytes[16 + 4 * size_t(j * m.nr + i) + k] = uint8_t(word >> (8 * k));
-    }
+  fill_channel_block(bytes, m, nv, hm);
   const uint64_t addr = h.est.place_channel(ctx, bytes);
   h.est.post(ctx, addr, desc_len);
   const jmd::QrResult qr = jmd::sorted_qr(b, m, hm, nv);
@@ -87,8 +79,8 @@ void send_mismatched(Harness &h, int ctx, int desc_len, int stream_len, int expe
     std::vector<Cplx> y(16);
     std::vector<double> xr(m.nt), xi(m.nt);
     for (int j = 0; j < m.nt; j++) {
-      xr[j] = (2 * h.env.uniform(0, m.pam() - 1) - (m.pam() - 1)) * amp[m.mod];
-      xi[j] = (2 * h.env.uniform(0, m.pam() - 1) - (m.pam() - 1)) * amp[m.mod];
+      xr[j] = (2 * h.env.uniform(0, m.pam() - 1) - (m.pam() - 1)) * kSymbolAmp[m.mod];
+      xi[j] = (2 * h.env.uniform(0, m.pam() - 1) - (m.pam() - 1)) * kSymbolAmp[m.mod];
     }
     for (int i = 0; i < 16; i++) {
       if (i >= m.nr) {
@@ -102,14 +94,7 @@ void send_mismatched(Harness &h, int ctx, int desc_len, int stream_len, int expe
       }
       y[i] = Cplx{clip16(re), clip16(im)};
     }
-    SampleVector sv;
-    sv.ctx = ctx;
-    sv.block = e.id;
-    sv.index = v;
-    sv.first = v == 0;
-    sv.last = v == stream_len - 1;
-    for (int i = 0; i < 16; i++) sv.feeds[i] = uint32_t(uint16_t(y[i].re)) | uint32_t(uint16_t(y[i].im)) << 16;
-    h.chan.push(sv);
+    h.chan.push(sample_vector(ctx, e.id, v, stream_len, y));
     if (v < expect_len) {
       const std::vector<int8_t> llr = jmd::detect(b, m, qr, std::vector<Cplx>(y.begin(), y.begin() + b.nr_max));
       e.llrs.insert(e.llrs.end(), llr.begin(), llr.end());
