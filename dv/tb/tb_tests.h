@@ -9,6 +9,10 @@
 
 namespace tb {
 
+// Window of the slot shares in cycles, and the vector slots it holds
+constexpr long kShareWindow = 16384;
+constexpr long kShareSlots = kShareWindow / 4;
+
 using TestFn = void (*)(Harness &);
 const std::map<std::string, TestFn> &tests();
 

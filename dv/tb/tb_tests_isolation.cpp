@@ -12,9 +12,6 @@ using jmd::Mode;
 
 namespace {
 
-constexpr long kWindow = 16384;
-constexpr long kSlotsPerWindow = kWindow / 4;
-
 // Context register read every `period` cycles, one read per context in a row
 class StatPoller {
  public:
@@ -74,9 +71,9 @@ ShareRange stat_share(const std::vector<StatPoller::Sample> &s, long from, long 
   ShareRange r;
   size_t j = 0;
   for (size_t k = 0; k < s.size(); k++) {
-    while (j < s.size() && s[j].cycle - s[k].cycle < kWindow - 32) j++;
+    while (j < s.size() && s[j].cycle - s[k].cycle < kShareWindow - 32) j++;
     if (j == s.size()) break;
-    if (s[k].cycle < from || s[j].cycle > to || s[j].cycle - s[k].cycle > kWindow + 32) continue;
+    if (s[k].cycle < from || s[j].cycle > to || s[j].cycle - s[k].cycle > kShareWindow + 32) continue;
     const double slots = double(s[j].cycle - s[k].cycle) / 4.0;
     const double share = double(uint32_t(s[j].value - s[k].value)) / slots;
     if (share < r.lo) {
@@ -92,10 +89,10 @@ ShareRange stat_share(const std::vector<StatPoller::Sample> &s, long from, long 
 // The same from LLR vector completions, over windows starting every 16 cycles
 ShareRange vector_share(const std::vector<long> &cycles, long from, long to) {
   ShareRange r;
-  for (long t = from; t + kWindow <= to; t += 16) {
-    const long n = std::lower_bound(cycles.begin(), cycles.end(), t + kWindow) -
+  for (long t = from; t + kShareWindow <= to; t += 16) {
+    const long n = std::lower_bound(cycles.begin(), cycles.end(), t + kShareWindow) -
                    std::lower_bound(cycles.begin(), cycles.end(), t);
-    const double share = double(n) / double(kSlotsPerWindow);
+    const double share = double(n) / double(kShareSlots);
     if (share < r.lo) {
       r.lo = share;
       r.lo_cycle = t;
@@ -379,10 +376,10 @@ void test_iso_qr_share(Harness &h) {
   h.env.wait_until([&] { return h.sb.pending(flood) < 10; }, 400000, "the flooding context alone");
   qr->running = false;
   const auto &sa = qr->samples[1];
-  if (sa.size() < 2 * kWindow / 1024) h.env.fail("the flooding context ran alone for less than two windows");
+  if (sa.size() < 2 * kShareWindow / 1024) h.env.fail("the flooding context ran alone for less than two windows");
   // Jobs per slot
   const double capacity = double(sa.back().value - sa.front().value) / (double(sa.back().cycle - sa.front().cycle) / 4);
-  const double jobs_alone = capacity * kSlotsPerWindow;
+  const double jobs_alone = capacity * kShareSlots;
   h.wait_done(100000);
   for (auto &s : qr->samples) s.clear();
 
@@ -423,7 +420,7 @@ void test_iso_qr_share(Harness &h) {
               "jobs per window alone, a job counted when it finishes); flooding context %.1f to %.1f jobs per window, "
               "%.0f jobs in all against %.0f committed\n",
               pct(slots.lo).c_str(), pct(qr_share_run).c_str(), pct(qr_share_worst).c_str(),
-              jobs_f.lo * kSlotsPerWindow, jobs_f.hi * kSlotsPerWindow, run_f, run_c);
+              jobs_f.lo * kShareSlots, jobs_f.hi * kShareSlots, run_f, run_c);
   if (slots.lo < 0.25) h.env.fail("the committed context got less than 25% of the slots beside the QR flood");
   if (qr_share_run < 0.25) h.env.fail("the committed context got less than 25% of the QR engine beside the QR flood");
 }

@@ -1293,7 +1293,6 @@ void test_rel_index_wrap(Harness &h) {
 // against three of weight 16. Both are counted from LLR vector completions.
 
 void share_run(Harness &h, bool committed) {
-  constexpr long kWindow = 16384;
   h.start();
   h.memory.latency_min = 10;
   h.memory.latency_max = 40;
@@ -1325,7 +1324,7 @@ void share_run(Harness &h, bool committed) {
     return true;
   }, 200000, "the first block of every context");
   const long from = h.env.cycle();
-  h.env.run(4 * kWindow + 64);
+  h.env.run(4 * kShareWindow + 64);
   const long to = h.env.cycle();
   feeding = false;
   h.finish_clean(ctxs);
@@ -1337,9 +1336,9 @@ void share_run(Harness &h, bool committed) {
   for (size_t i = 0; i < ctxs.size(); i++) {
     const std::vector<long> &t = times->cycles[ctxs[i]];
     double lo = 1, hi = 0;
-    for (long start = from; start + kWindow <= to; start += 16) {
-      const long n = std::lower_bound(t.begin(), t.end(), start + kWindow) - std::lower_bound(t.begin(), t.end(), start);
-      const double share = double(n) / double(kWindow / 4);
+    for (long start = from; start + kShareWindow <= to; start += 16) {
+      const long n = std::lower_bound(t.begin(), t.end(), start + kShareWindow) - std::lower_bound(t.begin(), t.end(), start);
+      const double share = double(n) / double(kShareSlots);
       lo = std::min(lo, share);
       hi = std::max(hi, share);
     }

@@ -14,9 +14,6 @@ namespace {
 
 using jmd::Mode;
 
-constexpr long kWindow = 16384;
-constexpr long kSlotsPerWindow = kWindow / 4;
-
 // Committed region: a committed context adds 2 R + 3 to a sum of at most
 // reg::kRateTermSumMax, and its ceiling is 0 or at least R + reg::kRateCeilMargin
 int rate_term(int committed) { return committed > 0 ? 2 * committed + 3 : 0; }
@@ -106,8 +103,8 @@ struct WorstWindow {
 
 WorstWindow worst_window(const IssueLog &log, int ctx, long from, long to) {
   WorstWindow w;
-  for (long t = from; t + kWindow <= to; t += 16) {
-    const double share = double(log.count(ctx, t, t + kWindow)) / double(kSlotsPerWindow);
+  for (long t = from; t + kShareWindow <= to; t += 16) {
+    const double share = double(log.count(ctx, t, t + kShareWindow)) / double(kShareSlots);
     if (share < w.share) {
       w.share = share;
       w.from = t;
@@ -196,13 +193,13 @@ void test_rate_removed(Harness &h) {
 
     // Two windows on the committed share bring the deficit to its floor
     const long lived = h.env.cycle();
-    h.env.run(2 * kWindow);
+    h.env.run(2 * kShareWindow);
     const double share = double(issues->count(0, lived, h.env.cycle())) / (double(h.env.cycle() - lived) / 4);
 
     // The write takes effect inside a 16-vector group of the context, so its
     // next group is picked after the write
     const size_t groups = issues->groups[0].size();
-    h.env.wait_until([&] { return issues->groups[0].size() > groups; }, 4 * kWindow,
+    h.env.wait_until([&] { return issues->groups[0].size() > groups; }, 4 * kShareWindow,
                      "a group of the committed context");
     const long started = issues->groups[0].back();
     const int delay = h.env.uniform(0, 40);
@@ -297,7 +294,7 @@ void test_iso_committed_all(Harness &h) {
   const long early = h.env.cycle();
   wait_blocks(h, ctxs, 2);
   const long from = h.env.cycle();
-  h.env.run((h.num_ctx == 16 ? 3 : 6) * kWindow + 64);
+  h.env.run((h.num_ctx == 16 ? 3 : 6) * kShareWindow + 64);
   const long to = h.env.cycle();
   *feeding = false;
   h.finish_clean(ctxs);
@@ -508,11 +505,11 @@ void test_rate_refused(Harness &h) {
   rc.attempt(0, rate_word(now0 + room, now0 + room + margin - 1), false, "running, ceiling below the rule");
   rc.attempt(0, rate_word(now0 + room, 0), true, "running, at the limit");
   rc.attempt(last, rate_word(other_rate + 1, 0), false, "running, another context one over the limit");
-  h.env.run(kWindow / 2);
+  h.env.run(kShareWindow / 2);
   rc.attempt(0, rate_word(now0 + room, now0 + room + margin), true, "running, lowest ceiling the rule allows");
   rc.attempt(last, rate_word(other_rate, 0), true, "running, the same share written again");
   rc.attempt(last, rate_word(0, 0), true, "running, a commitment removed");
-  h.env.run(kWindow / 2);
+  h.env.run(kShareWindow / 2);
   *feeding = false;
   h.finish_clean(ctxs);
   rc.check_all("after the traffic");

@@ -17,7 +17,6 @@ namespace {
 
 constexpr int kQrMax = 384;     // sorted QR with write-back, cycles
 constexpr int kIssueToLast = 400;
-constexpr long kShareWindow = 16384;
 constexpr double kTreadyLowest = 0.5;
 
 // Plusargs are read from the command line of the process, because the test
