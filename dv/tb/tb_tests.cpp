@@ -97,6 +97,22 @@ uint32_t settled_stat_vec(Harness &h, int ctx) {
   h.env.fail(ctx_name(ctx) + ": STAT_VEC still moving 40,000 cycles after the last sample with credits withheld");
 }
 
+ShareRange vector_share(const std::vector<long> &cycles, long from, long to) {
+  ShareRange r;
+  for (long t = from; t + kShareWindow <= to; t += 16) {
+    const long n = std::lower_bound(cycles.begin(), cycles.end(), t + kShareWindow) -
+                   std::lower_bound(cycles.begin(), cycles.end(), t);
+    const double share = double(n) / double(kShareSlots);
+    if (share < r.lo) {
+      r.lo = share;
+      r.lo_cycle = t;
+    }
+    r.hi = std::max(r.hi, share);
+    r.windows++;
+  }
+  return r;
+}
+
 uint32_t read_ctx(Harness &h, int ctx, uint32_t offset) { return h.regs.read(reg::ctx(ctx, offset)); }
 
 void wait_pending_clear(Harness &h, int ctx) {

@@ -46,6 +46,16 @@ long vectors_that_fit(const jmd::Mode &m, const std::vector<int> &lengths, int w
 // STAT_VEC once it has stopped moving, with the LLR credits withheld
 uint32_t settled_stat_vec(Harness &h, int ctx);
 
+// Lowest and highest slot share of a context in windows of kShareWindow cycles
+// starting every 16 cycles from `from` to `to`, counted from its sorted vector cycles
+struct ShareRange {
+  double lo = 1e9;
+  double hi = -1e9;
+  long lo_cycle = 0;
+  int windows = 0;
+};
+ShareRange vector_share(const std::vector<long> &cycles, long from, long to);
+
 uint32_t read_ctx(Harness &h, int ctx, uint32_t offset);
 void wait_pending_clear(Harness &h, int ctx);
 void clear_stats(Harness &h, int ctx);

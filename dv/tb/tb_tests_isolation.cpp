@@ -60,13 +60,6 @@ class StatPoller {
 
 // Range of one context's share over the windows between register samples about
 // 16,384 cycles apart, each share taken over the cycles actually elapsed
-struct ShareRange {
-  double lo = 1e9;
-  double hi = -1e9;
-  long lo_cycle = 0;
-  int windows = 0;
-};
-
 ShareRange stat_share(const std::vector<StatPoller::Sample> &s, long from, long to) {
   ShareRange r;
   size_t j = 0;
@@ -79,23 +72,6 @@ ShareRange stat_share(const std::vector<StatPoller::Sample> &s, long from, long 
     if (share < r.lo) {
       r.lo = share;
       r.lo_cycle = s[k].cycle;
-    }
-    r.hi = std::max(r.hi, share);
-    r.windows++;
-  }
-  return r;
-}
-
-// The same from LLR vector completions, over windows starting every 16 cycles
-ShareRange vector_share(const std::vector<long> &cycles, long from, long to) {
-  ShareRange r;
-  for (long t = from; t + kShareWindow <= to; t += 16) {
-    const long n = std::lower_bound(cycles.begin(), cycles.end(), t + kShareWindow) -
-                   std::lower_bound(cycles.begin(), cycles.end(), t);
-    const double share = double(n) / double(kShareSlots);
-    if (share < r.lo) {
-      r.lo = share;
-      r.lo_cycle = t;
     }
     r.hi = std::max(r.hi, share);
     r.windows++;

@@ -1334,14 +1334,8 @@ void share_run(Harness &h, bool committed) {
   bool ok = true;
   std::string text;
   for (size_t i = 0; i < ctxs.size(); i++) {
-    const std::vector<long> &t = times->cycles[ctxs[i]];
-    double lo = 1, hi = 0;
-    for (long start = from; start + kShareWindow <= to; start += 16) {
-      const long n = std::lower_bound(t.begin(), t.end(), start + kShareWindow) - std::lower_bound(t.begin(), t.end(), start);
-      const double share = double(n) / double(kShareSlots);
-      lo = std::min(lo, share);
-      hi = std::max(hi, share);
-    }
+    const ShareRange r = vector_share(times->cycles[ctxs[i]], from, to);
+    const double lo = r.lo, hi = r.hi;
     char line[160];
     if (committed && i == 0) {
       ok &= lo >= 0.25;

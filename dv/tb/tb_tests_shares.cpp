@@ -94,26 +94,6 @@ class WriteWatch {
   long data_ = -1;
 };
 
-// Lowest share of slots in 16,384-cycle windows starting every 16 cycles
-struct WorstWindow {
-  double share = 1e9;
-  long from = 0;
-  int windows = 0;
-};
-
-WorstWindow worst_window(const IssueLog &log, int ctx, long from, long to) {
-  WorstWindow w;
-  for (long t = from; t + kShareWindow <= to; t += 16) {
-    const double share = double(log.count(ctx, t, t + kShareWindow)) / double(kShareSlots);
-    if (share < w.share) {
-      w.share = share;
-      w.from = t;
-    }
-    w.windows++;
-  }
-  return w;
-}
-
 // Small mode, so a QR job is short and a 128-vector block is mostly slots
 Mode share_mode() { return make_mode(4, 2, 0, 4); }
 
@@ -304,24 +284,24 @@ void test_iso_committed_all(Harness &h) {
   int worst_ctx = 0;
   std::vector<std::string> short_of;
   for (int c : ctxs) {
-    const WorstWindow w = worst_window(*issues, c, from, to);
+    const ShareRange w = vector_share(issues->vectors[c], from, to);
     if (w.windows == 0) h.env.fail("no complete 16,384-cycle window in the steady state");
-    const WorstWindow e = worst_window(*issues, c, early, to);
+    const ShareRange e = vector_share(issues->vectors[c], early, to);
     const double target = rates[c] / 256.0;
     std::printf("committed_all: ctx %d: worst window from cycle %ld on, not checked: %s from cycle %ld (%.3f of R)\n",
-                c, early, pct(e.share).c_str(), e.from, e.share / target);
+                c, early, pct(e.lo).c_str(), e.lo_cycle, e.lo / target);
     const double overall = double(issues->count(c, from, to)) / (double(to - from) / 4);
     char line[256];
     std::snprintf(line, sizeof line,
                   "ctx %d: R %d (%s), C %d, weight %d: worst window %s from cycle %ld (%.3f of R), %s over the run",
-                  c, rates[c], pct(target).c_str(), ceilings[c], weights[c], pct(w.share).c_str(), w.from,
-                  w.share / target, pct(overall).c_str());
+                  c, rates[c], pct(target).c_str(), ceilings[c], weights[c], pct(w.lo).c_str(), w.lo_cycle,
+                  w.lo / target, pct(overall).c_str());
     std::printf("committed_all: %s\n", line);
-    if (w.share / target < worst_ratio) {
-      worst_ratio = w.share / target;
+    if (w.lo / target < worst_ratio) {
+      worst_ratio = w.lo / target;
       worst_ctx = c;
     }
-    if (w.share < target) short_of.push_back(line);
+    if (w.lo < target) short_of.push_back(line);
   }
   std::printf("committed_all: %d contexts committed to %d/256 in all (terms 2 R + 3 adding up to %d), vector issues "
               "in 16,384-cycle windows every 16 cycles from %ld to %ld: worst %.3f of the committed share (ctx %d)\n",
