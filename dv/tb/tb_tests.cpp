@@ -56,6 +56,63 @@ std::string mode_text(const Mode &m) {
          std::to_string(m.k) + " scale " + std::to_string(m.llr_scale) + " clamp " + std::to_string(m.clamp);
 }
 
+std::string ctx_name(int ctx) { return "ctx=" + std::to_string(ctx); }
+
+std::string pct(double v) {
+  char text[32];
+  std::snprintf(text, sizeof text, "%.2f%%", 100.0 * v);
+  return text;
+}
+
+void expect_stat(Harness &h, bool ok, const std::string &what) {
+  if (!ok) h.env.fail("the stimulus missed its aim: " + what);
+}
+
+int words_of(const Mode &m, int vectors) { return (vectors * m.llrs_per_vector() + 31) / 32; }
+
+int min_reserve(const Mode &m) { return (words_of(m, 16) + 15) / 16 + 1; }
+
+long vectors_that_fit(const Mode &m, const std::vector<int> &lengths, int words) {
+  long vectors = 0;
+  for (int len : lengths)
+    for (int at = 0; at < len; at += 16) {
+      const int n = std::min(16, len - at);
+      const int need = words_of(m, n);
+      if (need > words) return vectors;
+      words -= need;
+      vectors += n;
+    }
+  return vectors;
+}
+
+uint32_t settled_stat_vec(Harness &h, int ctx) {
+  uint32_t last = read_ctx(h, ctx, reg::kStatVec);
+  for (int pass = 0; pass < 20; pass++) {
+    h.env.progress();
+    h.env.run(2000);
+    const uint32_t n = read_ctx(h, ctx, reg::kStatVec);
+    if (n == last) return n;
+    last = n;
+  }
+  h.env.fail(ctx_name(ctx) + ": STAT_VEC still moving 40,000 cycles after the last sample with credits withheld");
+}
+
+ShareRange vector_share(const std::vector<long> &cycles, long from, long to) {
+  ShareRange r;
+  for (long t = from; t + kShareWindow <= to; t += 16) {
+    const long n = std::lower_bound(cycles.begin(), cycles.end(), t + kShareWindow) -
+                   std::lower_bound(cycles.begin(), cycles.end(), t);
+    const double share = double(n) / double(kShareSlots);
+    if (share < r.lo) {
+      r.lo = share;
+      r.lo_cycle = t;
+    }
+    r.hi = std::max(r.hi, share);
+    r.windows++;
+  }
+  return r;
+}
+
 uint32_t read_ctx(Harness &h, int ctx, uint32_t offset) { return h.regs.read(reg::ctx(ctx, offset)); }
 
 void wait_pending_clear(Harness &h, int ctx) {
@@ -79,6 +136,16 @@ void restart_ctx(Harness &h, int ctx) {
   h.enable(ctx);
 }
 
+void expect_fault(Harness &h, int ctx, uint32_t cause, bool irq) {
+  h.wait_state(ctx, reg::kFaulted, 50000);
+  const uint32_t fault = read_ctx(h, ctx, reg::kFault);
+  if (fault != cause) h.env.fail(ctx_name(ctx) + ": FAULT " + hex(fault) + ", expected " + hex(cause));
+  const uint32_t evt = read_ctx(h, ctx, reg::kEvent);
+  if (!(evt & reg::kEvtFault)) h.env.fail(ctx_name(ctx) + ": EVENT.FAULT not set, EVENT " + hex(evt));
+  if (!((h.regs.read(reg::kIrqStatus) >> ctx) & 1)) h.env.fail("IRQ_STATUS bit " + std::to_string(ctx) + " not set on a fault");
+  if (irq && !h.env.ports().irq) h.env.fail("o_irq low with a fault event enabled");
+}
+
 std::shared_ptr<WithholdToggle> toggle_withhold(Harness &h, const std::vector<int> &ctxs) {
   auto toggle = std::make_shared<WithholdToggle>();
   toggle->on.assign(h.num_ctx, false);
@@ -93,6 +160,36 @@ std::shared_ptr<WithholdToggle> toggle_withhold(Harness &h, const std::vector<in
     }
   });
   return toggle;
+}
+
+std::shared_ptr<HoldWatch> watch_llr_hold(Harness &h) {
+  auto w = std::make_shared<HoldWatch>();
+  Harness *hp = &h;
+  h.env.every_cycle([w, hp] {
+    const Ports &p = hp->env.ports();
+    if (!p.rst_n) {
+      w->waiting = false;
+      return;
+    }
+    if (w->waiting) {
+      const Ports &b = w->beat;
+      const std::string was = "the LLR beat of TID " + std::to_string(b.llr_tid) + " offered without TREADY";
+      if (!p.llr_tvalid) hp->env.fail(was + " was withdrawn (o_llr_tvalid fell before i_llr_tready)");
+      if (p.llr_tdata != b.llr_tdata || p.llr_tkeep != b.llr_tkeep || p.llr_tlast != b.llr_tlast ||
+          p.llr_tid != b.llr_tid)
+        hp->env.fail(was + " changed before it was taken: TID " + std::to_string(b.llr_tid) + " to " +
+                     std::to_string(p.llr_tid) + ", TKEEP " + hex(b.llr_tkeep) + " to " + hex(p.llr_tkeep) +
+                     ", TLAST " + std::to_string(b.llr_tlast) + " to " + std::to_string(p.llr_tlast));
+      w->held++;
+      w->run++;
+      w->longest = std::max(w->longest, w->run);
+    } else {
+      w->run = 0;
+    }
+    w->waiting = p.llr_tvalid && !p.llr_tready;
+    if (w->waiting) w->beat = p;
+  });
+  return w;
 }
 
 namespace {
@@ -783,18 +880,6 @@ void test_llr_window(Harness &h) {
   h.finish_clean(ctxs);
 }
 
-void expect_fault(Harness &h, int ctx, uint32_t cause) {
-  h.wait_state(ctx, reg::kFaulted, 50000);
-  const uint32_t fault = read_ctx(h, ctx, reg::kFault);
-  if (fault != cause)
-    h.env.fail("ctx=" + std::to_string(ctx) + ": FAULT " + hex(fault) + ", expected " + hex(cause));
-  const uint32_t evt = read_ctx(h, ctx, reg::kEvent);
-  if (!(evt & reg::kEvtFault)) h.env.fail("ctx=" + std::to_string(ctx) + ": EVENT.FAULT not set");
-  const uint32_t irq = h.regs.read(reg::kIrqStatus);
-  if (!((irq >> ctx) & 1)) h.env.fail("IRQ_STATUS bit " + std::to_string(ctx) + " not set on a fault");
-  if (!h.env.ports().irq) h.env.fail("o_irq low with a fault event enabled");
-}
-
 void test_axi_error(Harness &h) {
   h.start();
   h.memory.latency_max = 40;
@@ -805,12 +890,12 @@ void test_axi_error(Harness &h) {
       Block &b = h.send(c, h.env.uniform(10, 50), random_channel(h));
       // SLVERR on one beat of context 1's third channel block
       if (c == 1 && k == 2) {
-        const uint64_t size = (16 + 4 * uint64_t(b.mode.nr * b.mode.nt) + 15) & ~uint64_t(15);
+        const uint64_t size = channel_bytes(b.mode);
         h.memory.inject_error(b.channel_addr + 16 * uint64_t(h.env.uniform(0, int(size / 16) - 1)), 16, 2);
       }
     }
   h.sb.allow_drop(1);
-  expect_fault(h, 1, reg::kFaultAxi);
+  expect_fault(h, 1, reg::kFaultAxi, true);
   h.info("context 1 faulted after " + std::to_string(h.sb.blocks_done[1]) + " blocks");
   h.chan.discard(1);
   h.est.hold[1] = true;
@@ -826,7 +911,7 @@ void test_axi_error(Harness &h) {
   h.memory.inject_error(slot, 16, 3);
   h.sb.allow_drop(2);
   h.est.hold[2] = false;
-  expect_fault(h, 2, reg::kFaultAxi);
+  expect_fault(h, 2, reg::kFaultAxi, true);
   h.memory.clear_errors();
 
   // Both reset, re-enabled and run again

@@ -12,9 +12,6 @@ using jmd::Mode;
 
 namespace {
 
-constexpr long kWindow = 16384;
-constexpr long kSlotsPerWindow = kWindow / 4;
-
 // Context register read every `period` cycles, one read per context in a row
 class StatPoller {
  public:
@@ -63,20 +60,13 @@ class StatPoller {
 
 // Range of one context's share over the windows between register samples about
 // 16,384 cycles apart, each share taken over the cycles actually elapsed
-struct ShareRange {
-  double lo = 1e9;
-  double hi = -1e9;
-  long lo_cycle = 0;
-  int windows = 0;
-};
-
 ShareRange stat_share(const std::vector<StatPoller::Sample> &s, long from, long to) {
   ShareRange r;
   size_t j = 0;
   for (size_t k = 0; k < s.size(); k++) {
-    while (j < s.size() && s[j].cycle - s[k].cycle < kWindow - 32) j++;
+    while (j < s.size() && s[j].cycle - s[k].cycle < kShareWindow - 32) j++;
     if (j == s.size()) break;
-    if (s[k].cycle < from || s[j].cycle > to || s[j].cycle - s[k].cycle > kWindow + 32) continue;
+    if (s[k].cycle < from || s[j].cycle > to || s[j].cycle - s[k].cycle > kShareWindow + 32) continue;
     const double slots = double(s[j].cycle - s[k].cycle) / 4.0;
     const double share = double(uint32_t(s[j].value - s[k].value)) / slots;
     if (share < r.lo) {
@@ -89,67 +79,10 @@ ShareRange stat_share(const std::vector<StatPoller::Sample> &s, long from, long 
   return r;
 }
 
-// The same from LLR vector completions, over windows starting every 16 cycles
-ShareRange vector_share(const std::vector<long> &cycles, long from, long to) {
-  ShareRange r;
-  for (long t = from; t + kWindow <= to; t += 16) {
-    const long n = std::lower_bound(cycles.begin(), cycles.end(), t + kWindow) -
-                   std::lower_bound(cycles.begin(), cycles.end(), t);
-    const double share = double(n) / double(kSlotsPerWindow);
-    if (share < r.lo) {
-      r.lo = share;
-      r.lo_cycle = t;
-    }
-    r.hi = std::max(r.hi, share);
-    r.windows++;
-  }
-  return r;
-}
-
-std::string pct(double v) {
-  char text[32];
-  std::snprintf(text, sizeof text, "%.2f%%", 100.0 * v);
-  return text;
-}
-
-std::string ctx_name(int c) { return "ctx=" + std::to_string(c); }
-
-int words_of(const Mode &m, int vectors) { return (vectors * m.llrs_per_vector() + 31) / 32; }
-
-int min_reserve(const Mode &m) { return (words_of(m, 16) + 15) / 16 + 1; }
-
-// Vectors of a sequence of blocks that can issue into `words` free egress words,
-// groups of 16 in order, stopping at the first group that does not fit
-long vectors_that_fit(const Mode &m, const std::vector<int> &lengths, int words) {
-  long vectors = 0;
-  for (int len : lengths)
-    for (int at = 0; at < len; at += 16) {
-      const int n = std::min(16, len - at);
-      const int need = words_of(m, n);
-      if (need > words) return vectors;
-      words -= need;
-      vectors += n;
-    }
-  return vectors;
-}
-
 void write_egr_rsv(Harness &h, int ctx, int reserve, int ceiling) {
   const uint32_t value = uint32_t(reserve) | uint32_t(ceiling) << 16;
   h.regs.write(reg::ctx(ctx, reg::kEgrRsv), value);
   h.expect_reg(reg::ctx(ctx, reg::kEgrRsv), value, ctx_name(ctx) + " EGR_RSV");
-}
-
-// STAT_VEC once it has stopped moving, with the LLR credits withheld
-uint32_t settled_stat_vec(Harness &h, int ctx) {
-  uint32_t last = read_ctx(h, ctx, reg::kStatVec);
-  for (int pass = 0; pass < 20; pass++) {
-    h.env.progress();
-    h.env.run(2000);
-    const uint32_t n = read_ctx(h, ctx, reg::kStatVec);
-    if (n == last) return n;
-    last = n;
-  }
-  h.env.fail(ctx_name(ctx) + ": STAT_VEC still moving 40,000 cycles after the last sample with credits withheld");
 }
 
 // Waits until every context has left its first block, the start of a steady state
@@ -419,10 +352,10 @@ void test_iso_qr_share(Harness &h) {
   h.env.wait_until([&] { return h.sb.pending(flood) < 10; }, 400000, "the flooding context alone");
   qr->running = false;
   const auto &sa = qr->samples[1];
-  if (sa.size() < 2 * kWindow / 1024) h.env.fail("the flooding context ran alone for less than two windows");
+  if (sa.size() < 2 * kShareWindow / 1024) h.env.fail("the flooding context ran alone for less than two windows");
   // Jobs per slot
   const double capacity = double(sa.back().value - sa.front().value) / (double(sa.back().cycle - sa.front().cycle) / 4);
-  const double jobs_alone = capacity * kSlotsPerWindow;
+  const double jobs_alone = capacity * kShareSlots;
   h.wait_done(100000);
   for (auto &s : qr->samples) s.clear();
 
@@ -463,7 +396,7 @@ void test_iso_qr_share(Harness &h) {
               "jobs per window alone, a job counted when it finishes); flooding context %.1f to %.1f jobs per window, "
               "%.0f jobs in all against %.0f committed\n",
               pct(slots.lo).c_str(), pct(qr_share_run).c_str(), pct(qr_share_worst).c_str(),
-              jobs_f.lo * kSlotsPerWindow, jobs_f.hi * kSlotsPerWindow, run_f, run_c);
+              jobs_f.lo * kShareSlots, jobs_f.hi * kShareSlots, run_f, run_c);
   if (slots.lo < 0.25) h.env.fail("the committed context got less than 25% of the slots beside the QR flood");
   if (qr_share_run < 0.25) h.env.fail("the committed context got less than 25% of the QR engine beside the QR flood");
 }

@@ -15,12 +15,6 @@ namespace {
 
 using jmd::Mode;
 
-std::string ctx_name(int c) { return "ctx=" + std::to_string(c); }
-
-uint64_t channel_bytes(const Mode &m) { return (16 + 4 * uint64_t(m.nr * m.nt) + 15) & ~uint64_t(15); }
-
-int min_reserve(const Mode &m) { return (m.nt * m.bits_per_dim() + 15) / 16 + 1; }
-
 // ---------------------------------------------------------------------------
 // Read log with the AXI_LIMIT values in force and the quiet windows after error beats
 
@@ -138,10 +132,6 @@ void check_channel_reads(Harness &h, const LimitLog &log, const std::vector<Exte
     const bool crosses = (e.start >> 12) != ((e.end - 1) >> 12);
     if (crosses && pieces[e.start] >= 2) split_blocks++;
   }
-}
-
-void expect_stat(Harness &h, bool ok, const std::string &what) {
-  if (!ok) h.env.fail("the stimulus missed its aim: " + what);
 }
 
 // ---------------------------------------------------------------------------
@@ -622,43 +612,6 @@ void test_mem_err_resetting(Harness &h) {
 
 // ---------------------------------------------------------------------------
 // LLR port
-
-// An LLR beat offered while TREADY is low stays on the bus unchanged until taken
-struct HoldWatch {
-  bool waiting = false;
-  Ports beat;
-  long held = 0;
-  long run = 0;
-  long longest = 0;
-};
-
-std::shared_ptr<HoldWatch> watch_llr_hold(Harness &h) {
-  auto w = std::make_shared<HoldWatch>();
-  Harness *hp = &h;
-  h.env.every_cycle([w, hp] {
-    const Ports &p = hp->env.ports();
-    if (!p.rst_n) {
-      w->waiting = false;
-      return;
-    }
-    if (w->waiting) {
-      const Ports &b = w->beat;
-      const std::string was = "the LLR beat of TID " + std::to_string(b.llr_tid) + " offered without TREADY";
-      if (!p.llr_tvalid) hp->env.fail(was + " was withdrawn");
-      if (p.llr_tdata != b.llr_tdata || p.llr_tkeep != b.llr_tkeep || p.llr_tlast != b.llr_tlast ||
-          p.llr_tid != b.llr_tid)
-        hp->env.fail(was + " changed before it was taken");
-      w->held++;
-      w->run++;
-      w->longest = std::max(w->longest, w->run);
-    } else {
-      w->run = 0;
-    }
-    w->waiting = p.llr_tvalid && !p.llr_tready;
-    if (w->waiting) w->beat = p;
-  });
-  return w;
-}
 
 // TREADY low for stretches of 1 to 10, 50 to 300 and 1,000 to 3,000 cycles
 struct Stalls {

@@ -11,37 +11,6 @@ namespace {
 
 using jmd::Mode;
 
-std::string ctx_name(int c) { return "ctx=" + std::to_string(c); }
-
-int words_of(const Mode &m, int vectors) { return (vectors * m.llrs_per_vector() + 31) / 32; }
-
-// Vectors of a sequence of blocks that issue into `words` free egress words,
-// groups of 16 in order, up to the first group that does not fit
-long vectors_that_fit(const Mode &m, const std::vector<int> &lengths, int words) {
-  long vectors = 0;
-  for (int len : lengths)
-    for (int at = 0; at < len; at += 16) {
-      const int n = std::min(16, len - at);
-      const int need = words_of(m, n);
-      if (need > words) return vectors;
-      words -= need;
-      vectors += n;
-    }
-  return vectors;
-}
-
-uint32_t settled_stat_vec(Harness &h, int ctx) {
-  uint32_t last = read_ctx(h, ctx, reg::kStatVec);
-  for (int pass = 0; pass < 20; pass++) {
-    h.env.progress();
-    h.env.run(2000);
-    const uint32_t n = read_ctx(h, ctx, reg::kStatVec);
-    if (n == last) return n;
-    last = n;
-  }
-  h.env.fail(ctx_name(ctx) + ": STAT_VEC still moving 40,000 cycles after the last sample with credits withheld");
-}
-
 // Splits a vector count into blocks of 20 to 90 vectors
 std::vector<int> split_blocks(Harness &h, int total) {
   std::vector<int> lengths;
@@ -53,42 +22,9 @@ std::vector<int> split_blocks(Harness &h, int total) {
   return lengths;
 }
 
-// An LLR beat offered while TREADY is low must stay on the bus unchanged until taken
-struct HoldWatch {
-  bool waiting = false;
-  Ports beat;
-  long held_cycles = 0;
-};
-
-std::shared_ptr<HoldWatch> watch_llr_hold(Harness &h) {
-  auto w = std::make_shared<HoldWatch>();
-  Harness *hp = &h;
-  h.env.every_cycle([w, hp] {
-    const Ports &p = hp->env.ports();
-    if (!p.rst_n) {
-      w->waiting = false;
-      return;
-    }
-    if (w->waiting) {
-      const Ports &b = w->beat;
-      const std::string was = "the LLR beat of TID " + std::to_string(b.llr_tid) + " offered without TREADY";
-      if (!p.llr_tvalid) hp->env.fail(was + " was withdrawn (o_llr_tvalid fell before i_llr_tready)");
-      if (p.llr_tdata != b.llr_tdata || p.llr_tkeep != b.llr_tkeep || p.llr_tlast != b.llr_tlast ||
-          p.llr_tid != b.llr_tid)
-        hp->env.fail(was + " changed before it was taken: TID " + std::to_string(b.llr_tid) + " to " +
-                     std::to_string(p.llr_tid) + ", TKEEP " + hex(b.llr_tkeep) + " to " + hex(p.llr_tkeep) +
-                     ", TLAST " + std::to_string(b.llr_tlast) + " to " + std::to_string(p.llr_tlast));
-      w->held_cycles++;
-    }
-    w->waiting = p.llr_tvalid && !p.llr_tready;
-    if (w->waiting) w->beat = p;
-  });
-  return w;
-}
-
 void expect_held(Harness &h, const HoldWatch &w) {
-  h.info("LLR beats waited on TREADY in " + std::to_string(w.held_cycles) + " cycles, each held unchanged");
-  if (w.held_cycles == 0) h.env.fail("no LLR beat ever waited on TREADY, so the hold check saw nothing");
+  h.info("LLR beats waited on TREADY in " + std::to_string(w.held) + " cycles, each held unchanged");
+  if (w.held == 0) h.env.fail("no LLR beat ever waited on TREADY, so the hold check saw nothing");
 }
 
 // ---------------------------------------------------------------------------
@@ -319,7 +255,7 @@ void test_ports_axi_resp(Harness &h) {
       if (c != victim && read_ctx(h, c, reg::kFault) == 0)
         for (int k = 0; k < 2; k++) h.send(c, h.env.uniform(10, 50), random_channel(h));
     Block &bk = h.send(victim, 30, random_channel(h));
-    const uint64_t size = (16 + 4 * uint64_t(bk.mode.nr * bk.mode.nt) + 15) & ~uint64_t(15);
+    const uint64_t size = channel_bytes(bk.mode);
     const uint64_t at = last_beat ? bk.channel_addr + size - 16 : bk.channel_addr;
     mem.inject_error(at, 16, resp);
     h.sb.allow_drop(victim);

@@ -14,8 +14,6 @@ namespace {
 using jmd::Cplx;
 using jmd::Mode;
 
-std::string ctx_name(int c) { return "ctx=" + std::to_string(c); }
-
 // Read addresses accepted on AR, by context
 struct ReadCount {
   explicit ReadCount(int n) : reads(n, 0), ring_reads(n, 0), last(n, -1) {}
@@ -39,16 +37,6 @@ std::shared_ptr<ReadCount> watch_read_counts(Harness &h) {
   return log;
 }
 
-void expect_fault(Harness &h, int ctx, uint32_t cause) {
-  h.wait_state(ctx, reg::kFaulted, 50000);
-  const uint32_t base = reg::ctx(ctx, 0);
-  const uint32_t fault = h.regs.read(base + reg::kFault);
-  if (fault != cause) h.env.fail(ctx_name(ctx) + ": FAULT " + hex(fault) + ", expected " + hex(cause));
-  const uint32_t evt = h.regs.read(base + reg::kEvent);
-  if (!(evt & reg::kEvtFault)) h.env.fail(ctx_name(ctx) + ": EVENT.FAULT not set, EVENT " + hex(evt));
-  if (!((h.regs.read(reg::kIrqStatus) >> ctx) & 1)) h.env.fail("IRQ_STATUS bit " + std::to_string(ctx) + " not set on a fault");
-}
-
 // Runs a while and fails if the context issued a read in that time
 void expect_no_reads(Harness &h, const ReadCount &log, int ctx, long cycles, const std::string &why) {
   const long before = log.reads[ctx];
@@ -58,13 +46,10 @@ void expect_no_reads(Harness &h, const ReadCount &log, int ctx, long cycles, con
                ", the last at cycle " + std::to_string(log.last[ctx]));
 }
 
-int64_t clip16(double v) { return int64_t(std::clamp(std::nearbyint(v), -32767.0, 32767.0)); }
-
 // A block whose descriptor gives desc_len vectors while the stream carries
 // stream_len. The LLRs of the first expect_len vectors are expected and may be lost.
 void send_mismatched(Harness &h, int ctx, int desc_len, int stream_len, int expect_len) {
   static long next_id = 1000000;
-  static const double amp[3] = {0.70710678118654752, 0.31622776601683794, 0.15430334996209191};
   const Mode m = h.mode(ctx);
   const jmd::Build &b = h.build;
   auto &rng = h.env.rng();
@@ -75,15 +60,9 @@ void send_mismatched(Harness &h, int ctx, int desc_len, int stream_len, int expe
     for (auto &e : row) e = Cplx{clip16(gauss(rng) * 1600.0), clip16(gauss(rng) * 1600.0)};
   const double sigma2 = m.nt * 0.61 / std::pow(10.0, 1.5);
   const uint32_t nv = uint32_t(std::llround(sigma2 * 4194304.0));
-  const size_t size = (16 + 4 * size_t(m.nr * m.nt) + 15) & ~size_t(15);
-  std::vector<uint8_t> bytes(size);
+  std::vector<uint8_t> bytes(channel_bytes(m));
   for (auto &x : bytes) x = uint8_t(rng());
-  for (int i = 0; i < 4; i++) bytes[i] = uint8_t(nv >> (8 * i));
-  for (int i = 0; i < m.nr; i++)
-    for (int j = 0; j < m.nt; j++) {
-      const uint32_t word = uint32_t(uint16_t(hm[i][j].re)) | uint32_t(uint16_t(hm[i][j].im)) << 16;
-      for (int k = 0; k < 4; k++) bytes[16 + 4 * size_t(j * m.nr + i) + k] = uint8_t(word >> (8 * k));
-    }
+  fill_channel_block(bytes, m, nv, hm);
   const uint64_t addr = h.est.place_channel(ctx, bytes);
   h.est.post(ctx, addr, desc_len);
   const jmd::QrResult qr = jmd::sorted_qr(b, m, hm, nv);
@@ -100,8 +79,8 @@ void send_mismatched(Harness &h, int ctx, int desc_len, int stream_len, int expe
     std::vector<Cplx> y(16);
     std::vector<double> xr(m.nt), xi(m.nt);
     for (int j = 0; j < m.nt; j++) {
-      xr[j] = (2 * h.env.uniform(0, m.pam() - 1) - (m.pam() - 1)) * amp[m.mod];
-      xi[j] = (2 * h.env.uniform(0, m.pam() - 1) - (m.pam() - 1)) * amp[m.mod];
+      xr[j] = (2 * h.env.uniform(0, m.pam() - 1) - (m.pam() - 1)) * kSymbolAmp[m.mod];
+      xi[j] = (2 * h.env.uniform(0, m.pam() - 1) - (m.pam() - 1)) * kSymbolAmp[m.mod];
     }
     for (int i = 0; i < 16; i++) {
       if (i >= m.nr) {
@@ -115,14 +94,7 @@ void send_mismatched(Harness &h, int ctx, int desc_len, int stream_len, int expe
       }
       y[i] = Cplx{clip16(re), clip16(im)};
     }
-    SampleVector sv;
-    sv.ctx = ctx;
-    sv.block = e.id;
-    sv.index = v;
-    sv.first = v == 0;
-    sv.last = v == stream_len - 1;
-    for (int i = 0; i < 16; i++) sv.feeds[i] = uint32_t(uint16_t(y[i].re)) | uint32_t(uint16_t(y[i].im)) << 16;
-    h.chan.push(sv);
+    h.chan.push(sample_vector(ctx, e.id, v, stream_len, y));
     if (v < expect_len) {
       const std::vector<int8_t> llr = jmd::detect(b, m, qr, std::vector<Cplx>(y.begin(), y.begin() + b.nr_max));
       e.llrs.insert(e.llrs.end(), llr.begin(), llr.end());
@@ -1321,7 +1293,6 @@ void test_rel_index_wrap(Harness &h) {
 // against three of weight 16. Both are counted from LLR vector completions.
 
 void share_run(Harness &h, bool committed) {
-  constexpr long kWindow = 16384;
   h.start();
   h.memory.latency_min = 10;
   h.memory.latency_max = 40;
@@ -1353,7 +1324,7 @@ void share_run(Harness &h, bool committed) {
     return true;
   }, 200000, "the first block of every context");
   const long from = h.env.cycle();
-  h.env.run(4 * kWindow + 64);
+  h.env.run(4 * kShareWindow + 64);
   const long to = h.env.cycle();
   feeding = false;
   h.finish_clean(ctxs);
@@ -1363,14 +1334,8 @@ void share_run(Harness &h, bool committed) {
   bool ok = true;
   std::string text;
   for (size_t i = 0; i < ctxs.size(); i++) {
-    const std::vector<long> &t = times->cycles[ctxs[i]];
-    double lo = 1, hi = 0;
-    for (long start = from; start + kWindow <= to; start += 16) {
-      const long n = std::lower_bound(t.begin(), t.end(), start + kWindow) - std::lower_bound(t.begin(), t.end(), start);
-      const double share = double(n) / double(kWindow / 4);
-      lo = std::min(lo, share);
-      hi = std::max(hi, share);
-    }
+    const ShareRange r = vector_share(times->cycles[ctxs[i]], from, to);
+    const double lo = r.lo, hi = r.hi;
     char line[160];
     if (committed && i == 0) {
       ok &= lo >= 0.25;

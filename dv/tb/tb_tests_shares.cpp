@@ -14,9 +14,6 @@ namespace {
 
 using jmd::Mode;
 
-constexpr long kWindow = 16384;
-constexpr long kSlotsPerWindow = kWindow / 4;
-
 // Committed region: a committed context adds 2 R + 3 to a sum of at most
 // reg::kRateTermSumMax, and its ceiling is 0 or at least R + reg::kRateCeilMargin
 int rate_term(int committed) { return committed > 0 ? 2 * committed + 3 : 0; }
@@ -30,14 +27,6 @@ bool ceiling_allowed(int committed, int ceiling) {
 long removed_wait_max(int num_ctx) { return 64L * (num_ctx + 2); }
 
 uint32_t rate_word(int committed, int ceiling) { return uint32_t(committed) | uint32_t(ceiling) << 16; }
-
-std::string ctx_name(int c) { return "ctx=" + std::to_string(c); }
-
-std::string pct(double v) {
-  char text[32];
-  std::snprintf(text, sizeof text, "%.2f%%", 100.0 * v);
-  return text;
-}
 
 // Vector issues reported by the latency monitor, in the harness cycle that sampled them
 class IssueLog {
@@ -104,26 +93,6 @@ class WriteWatch {
   long address_ = -1;
   long data_ = -1;
 };
-
-// Lowest share of slots in 16,384-cycle windows starting every 16 cycles
-struct WorstWindow {
-  double share = 1e9;
-  long from = 0;
-  int windows = 0;
-};
-
-WorstWindow worst_window(const IssueLog &log, int ctx, long from, long to) {
-  WorstWindow w;
-  for (long t = from; t + kWindow <= to; t += 16) {
-    const double share = double(log.count(ctx, t, t + kWindow)) / double(kSlotsPerWindow);
-    if (share < w.share) {
-      w.share = share;
-      w.from = t;
-    }
-    w.windows++;
-  }
-  return w;
-}
 
 // Small mode, so a QR job is short and a 128-vector block is mostly slots
 Mode share_mode() { return make_mode(4, 2, 0, 4); }
@@ -204,13 +173,13 @@ void test_rate_removed(Harness &h) {
 
     // Two windows on the committed share bring the deficit to its floor
     const long lived = h.env.cycle();
-    h.env.run(2 * kWindow);
+    h.env.run(2 * kShareWindow);
     const double share = double(issues->count(0, lived, h.env.cycle())) / (double(h.env.cycle() - lived) / 4);
 
     // The write takes effect inside a 16-vector group of the context, so its
     // next group is picked after the write
     const size_t groups = issues->groups[0].size();
-    h.env.wait_until([&] { return issues->groups[0].size() > groups; }, 4 * kWindow,
+    h.env.wait_until([&] { return issues->groups[0].size() > groups; }, 4 * kShareWindow,
                      "a group of the committed context");
     const long started = issues->groups[0].back();
     const int delay = h.env.uniform(0, 40);
@@ -305,7 +274,7 @@ void test_iso_committed_all(Harness &h) {
   const long early = h.env.cycle();
   wait_blocks(h, ctxs, 2);
   const long from = h.env.cycle();
-  h.env.run((h.num_ctx == 16 ? 3 : 6) * kWindow + 64);
+  h.env.run((h.num_ctx == 16 ? 3 : 6) * kShareWindow + 64);
   const long to = h.env.cycle();
   *feeding = false;
   h.finish_clean(ctxs);
@@ -315,24 +284,24 @@ void test_iso_committed_all(Harness &h) {
   int worst_ctx = 0;
   std::vector<std::string> short_of;
   for (int c : ctxs) {
-    const WorstWindow w = worst_window(*issues, c, from, to);
+    const ShareRange w = vector_share(issues->vectors[c], from, to);
     if (w.windows == 0) h.env.fail("no complete 16,384-cycle window in the steady state");
-    const WorstWindow e = worst_window(*issues, c, early, to);
+    const ShareRange e = vector_share(issues->vectors[c], early, to);
     const double target = rates[c] / 256.0;
     std::printf("committed_all: ctx %d: worst window from cycle %ld on, not checked: %s from cycle %ld (%.3f of R)\n",
-                c, early, pct(e.share).c_str(), e.from, e.share / target);
+                c, early, pct(e.lo).c_str(), e.lo_cycle, e.lo / target);
     const double overall = double(issues->count(c, from, to)) / (double(to - from) / 4);
     char line[256];
     std::snprintf(line, sizeof line,
                   "ctx %d: R %d (%s), C %d, weight %d: worst window %s from cycle %ld (%.3f of R), %s over the run",
-                  c, rates[c], pct(target).c_str(), ceilings[c], weights[c], pct(w.share).c_str(), w.from,
-                  w.share / target, pct(overall).c_str());
+                  c, rates[c], pct(target).c_str(), ceilings[c], weights[c], pct(w.lo).c_str(), w.lo_cycle,
+                  w.lo / target, pct(overall).c_str());
     std::printf("committed_all: %s\n", line);
-    if (w.share / target < worst_ratio) {
-      worst_ratio = w.share / target;
+    if (w.lo / target < worst_ratio) {
+      worst_ratio = w.lo / target;
       worst_ctx = c;
     }
-    if (w.share < target) short_of.push_back(line);
+    if (w.lo < target) short_of.push_back(line);
   }
   std::printf("committed_all: %d contexts committed to %d/256 in all (terms 2 R + 3 adding up to %d), vector issues "
               "in 16,384-cycle windows every 16 cycles from %ld to %ld: worst %.3f of the committed share (ctx %d)\n",
@@ -516,11 +485,11 @@ void test_rate_refused(Harness &h) {
   rc.attempt(0, rate_word(now0 + room, now0 + room + margin - 1), false, "running, ceiling below the rule");
   rc.attempt(0, rate_word(now0 + room, 0), true, "running, at the limit");
   rc.attempt(last, rate_word(other_rate + 1, 0), false, "running, another context one over the limit");
-  h.env.run(kWindow / 2);
+  h.env.run(kShareWindow / 2);
   rc.attempt(0, rate_word(now0 + room, now0 + room + margin), true, "running, lowest ceiling the rule allows");
   rc.attempt(last, rate_word(other_rate, 0), true, "running, the same share written again");
   rc.attempt(last, rate_word(0, 0), true, "running, a commitment removed");
-  h.env.run(kWindow / 2);
+  h.env.run(kShareWindow / 2);
   *feeding = false;
   h.finish_clean(ctxs);
   rc.check_all("after the traffic");
