@@ -360,6 +360,22 @@ variances up to 0xFFFFFFFF, and drops and protocol errors of RESETTING and
 DISABLED contexts. They were run at seeds 1 to 3 on both builds and passed,
 and they are not yet in the coverage figures above.
 
+The tests ``rules_*`` in ``dv/tb/tb_tests_rules.cpp`` check the rules added
+to the interface specification where it was silent: register accesses off a
+word boundary and at unmapped bytes, ceilings up to 255, CFG and CFG_CLAMP
+shadows that keep values out of range (``rules_regs``, ``rules_ceilings``),
+``ENABLE`` with ``DRAIN``, ``RING_PROD`` past the ring while DISABLED and
+writes undone after FAULTED (``rules_commands``), LLR credits granted in
+every state and grants of 0 (``rules_credits``), vectors dropped for lack of
+credit or split by a reset or drain, and statistics in DRAINING and FAULTED
+(``rules_drops``), descriptors in flight at a drain, the read-ahead of two
+and a reset that meets the end of a drain (``rules_drain``), and a reset in
+the cycle of a fault and the work a reset discards (``rules_reset``). They
+were run at seeds 1 to 3 on both builds. ``rules_drops`` and ``rules_drain``
+fail and are listed as known issues in the README. The wrap of the
+statistics counters is not tested, because 2^32 events take too long to
+simulate. The tests are not yet in the coverage figures above.
+
 Every run of the harness also checks, whatever the test, that every LLR matches
 the model, that ``TKEEP``, ``TLAST`` and ``TID`` are right, that no block is
 lost, duplicated or given to another context, that no beat leaves without an

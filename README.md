@@ -170,6 +170,22 @@ unit and by part.
 Each line is a failing test, a missed or unmeasured target, or a missing
 feature, with its reason.
 
+- `test-top-rules_drops` and `test-top-reduced-rules_drops` fail at seeds 1
+  to 3. A block of 64 stored vectors whose stream block is closed by the
+  `TLAST` of a vector dropped for lack of credit faults the context with
+  `LEN_ERR`, although its descriptor also gives 64 and only stored vectors
+  count. The other checks of the test pass.
+- `test-top-rules_drain` and `test-top-reduced-rules_drain` fail at seeds 1
+  to 3. A descriptor with a reserved bit set, whose read was in flight when
+  `DRAIN` was written, does not fault the context with `DESC_ERR`, and the
+  drain ends with `DRAIN_DONE`. The good descriptor ahead of it is checked and
+  its pending configuration comes into force.
+- `rules_reset` accepts a `STAT_VEC` one above the value read together with
+  the `RESET` write, because the specification does not give the cycle in
+  which a vector completes. Every run shows exactly one more, whatever the
+  phase of the write against the vector slots, so that vector may be one the
+  reset discards.
+
 - Fairness is read as 3 percentage points of the weight's share. With block
   lengths that are not multiples of 16 the worst window is 0.66 points off,
   which is 5.1% of the share, so the relative reading of 3% is missed.
