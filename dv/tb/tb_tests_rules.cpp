@@ -815,6 +815,47 @@ void test_rules_drain(Harness &h) {
                                                      " channel block reads since the DRAIN");
   h.reset_ctx(v, false);
 
+  // The same in ring order, P good and then P+1 bad. The drain may send its
+  // clear and abort before the fault is raised, so one of each is allowed.
+  h.enable(v);
+  held->assign({slot_addr(h, v, 0), slot_addr(h, v, 1)});
+  raw = descriptor_bytes(blank_channel(h, v), 12);
+  raw[12] |= 0x80;
+  h.est.post(v, blank_channel(h, v), 12);
+  h.est.post(v, blank_channel(h, v), 12, raw);
+  h.env.wait_until([&] { return h.memory.outstanding(v) == 2; }, 5000, "both descriptor reads before the drain");
+  aborts = h.dec.aborts[v];
+  h.dec.aborts_expected[v]++;
+  h.regs.write(base + reg::kCtxCmd, reg::kCmdDrain);
+  release(slot_addr(h, v, 0));
+  h.env.run(300);
+  who = ctx_name(v) + " with descriptor 0 checked while DRAINING and the bad 1 held: ";
+  d.check(state_of(h, v) == reg::kDraining, who + "not DRAINING");
+  d.expect(base + reg::kRingCons, 1, who + "RING_CONS");
+  release(slot_addr(h, v, 1));
+  const long second_at = h.env.cycle();
+  state = reg::kDraining;
+  while (state == reg::kDraining && h.env.cycle() - second_at < 5000) {
+    h.env.run(16);
+    state = state_of(h, v);
+  }
+  who = ctx_name(v) + " after the bad descriptor 1 was checked while DRAINING: ";
+  d.check(state == reg::kFaulted, who + "CTX_STATE " + std::to_string(state) + ", expected FAULTED by DESC_ERR");
+  if (state == reg::kFaulted) {
+    d.expect(base + reg::kFault, reg::kFaultDesc, who + "FAULT");
+    d.expect(base + reg::kRingCons, 1, who + "RING_CONS");
+  }
+  if (state != reg::kDisabled) {
+    h.env.run(200);
+    if (h.dec.aborts[v] == aborts) h.dec.aborts_expected[v]--;
+    h.info("drain: " + ctx_name(v) + " in ring order sent " + std::to_string(h.dec.aborts[v] - aborts) +
+           " aborts before its reset");
+    h.reset_ctx(v, false);
+  } else {
+    h.est.restart(v);
+  }
+  h.regs.write(base + reg::kEvent, reg::kEvtAll);
+
   // Two good descriptors in flight: RING_CONS moves past the first while the
   // second keeps the drain open, and the drain ends without a fetch
   h.enable(v);

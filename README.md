@@ -176,10 +176,14 @@ feature, with its reason.
   `LEN_ERR`, although its descriptor also gives 64 and only stored vectors
   count. The other checks of the test pass.
 - `test-top-rules_drain` and `test-top-reduced-rules_drain` fail at seeds 1
-  to 3. A descriptor with a reserved bit set, whose read was in flight when
-  `DRAIN` was written, does not fault the context with `DESC_ERR`, and the
-  drain ends with `DRAIN_DONE`. The good descriptor ahead of it is checked and
-  its pending configuration comes into force.
+  to 3. Two descriptor reads are in flight when `DRAIN` is written, a good
+  one and behind it one with a reserved bit set. When the bad one returns
+  first, it never faults the context with `DESC_ERR`, and the drain ends with
+  `DRAIN_DONE` once the good one has returned and been checked (its pending
+  configuration comes into force). When they return in ring order the
+  context faults with `DESC_ERR`, but only after the drain has sent its
+  sample-credit clear and LLR abort. The specification does not order the
+  two, so the test allows it.
 - `rules_reset` accepts a `STAT_VEC` one above the value read together with
   the `RESET` write, because the specification does not give the cycle in
   which a vector completes. Every run shows exactly one more, whatever the
