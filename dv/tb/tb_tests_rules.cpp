@@ -13,8 +13,6 @@ namespace {
 
 using jmd::Mode;
 
-std::string ctx_name(int c) { return "ctx=" + std::to_string(c); }
-
 uint32_t state_of(Harness &h, int ctx) { return read_ctx(h, ctx, reg::kCtxState) & 7; }
 
 // Outcomes that differ from the specification, failed together at the end
