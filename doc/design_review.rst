@@ -218,9 +218,9 @@ Findings
        next turn of the credit round robin.
      - ``test-sched`` clears the ``RATE`` of a context at 25% and weight 1
        among 15 flooding contexts of weight 16, eight times, and passes with
-       824 cycles at worst against the bound of 1,152.
+       570 cycles at worst against the bound of 1,152.
        ``test-top-rate_removed`` does the same through ``jmd_top`` and
-       passes, 566 cycles at worst in the full build (bound 1,152) and 189 in
+       passes, 552 cycles at worst in the full build (bound 1,152) and 183 in
        the reduced build (bound 384).
    * - 28
      - The committed-slot guarantee held only while the committed shares
