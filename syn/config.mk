@@ -49,13 +49,3 @@ JMD_UTILIZATION_jmd_sqrd_job = 20
 export CORE_UTILIZATION ?= $(or $(JMD_UTILIZATION_$(JMD_DESIGN)),40)
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
-
-# Hold repair
-# The Q^H store feeds its write-data ports straight into macro data pins,
-# whose clock arrives late through the macro clock tree. Hold is repaired on
-# the global-route parasitics, and detailed routing then left these paths up
-# to 14 ps short, so this part repairs hold with a 20 ps margin.
-JMD_HOLD_MARGIN_jmd_chst_qh_store = 20
-ifneq ($(JMD_HOLD_MARGIN_$(JMD_DESIGN)),)
-export HOLD_SLACK_MARGIN = $(JMD_HOLD_MARGIN_$(JMD_DESIGN))
-endif
