@@ -271,7 +271,23 @@ void test_mem_limit(Harness &h) {
     for (int c : ctxs)
       while (h.est.unposted(c) < 4) h.send(c, h.env.uniform(1, 2), random_channel(h));
   };
-  for (int step = 0; step < 24; step++) {
+  // Reads taken one below the limit, and in the first cycle the limit allowed
+  auto aims = [&](long &at_limit, long &earliest) {
+    at_limit = earliest = 0;
+    for (size_t i = 0; i < log->reads.size(); i++) {
+      const LimitLog::Read &r = log->reads[i];
+      const long taken = r.handshake - 1;
+      at_limit += log->counting(r.ctx, taken, i) == log->limit_at(r.ctx, taken) - 1;
+      earliest += log->counting(r.ctx, taken - 1, i) >= log->limit_at(r.ctx, taken - 1);
+    }
+    return at_limit > 100 && earliest > 10;
+  };
+  long at_limit = 0, earliest = 0;
+
+  // A seed that draws mostly high limits meets them rarely, so the limit
+  // changes go on past 24 steps until the aim below is reached
+  int steps = 0;
+  for (; steps < 24 || (steps < 96 && !aims(at_limit, earliest)); steps++) {
     feed();
     h.env.run(h.env.uniform(200, 600));
     const int c = ctxs[size_t(h.env.uniform(0, n - 1))];
@@ -279,12 +295,24 @@ void test_mem_limit(Harness &h) {
     h.memory.limit[c] = 8;
     set_limit(h, *log, c, value);
   }
-  // Several reads held in flight, then the limit lowered under them
+  // Several reads held in flight, then the limit lowered under them. Context 0
+  // often has a single read in flight, a descriptor or an unsplit channel
+  // fetch, and holding it stalls the context. The hold is let go and tried
+  // again until it catches two reads, as with a fetch split at 4 KB.
   const int c0 = ctxs[0];
   set_limit(h, *log, c0, 8);
-  mem.hold[c0] = true;
   feed();
-  h.env.wait_until([&] { return mem.outstanding(c0) >= 2; }, 20000, "two held reads of context 0");
+  int holds = 1;
+  for (;; holds++) {
+    mem.hold[c0] = true;
+    const long since = h.env.cycle();
+    while (mem.outstanding(c0) < 2 && h.env.cycle() - since < 300) h.env.step();
+    if (mem.outstanding(c0) >= 2) break;
+    if (holds == 100) h.env.fail("no two held reads of context 0 in 100 holds of 300 cycles");
+    mem.hold[c0] = false;
+    feed();
+    h.env.run(h.env.uniform(20, 200));
+  }
   set_limit(h, *log, c0, 1);
   h.env.run(300);
   mem.hold[c0] = false;
@@ -294,16 +322,13 @@ void test_mem_limit(Harness &h) {
   h.finish_clean(ctxs);
 
   if (log->arready_low != 0) h.env.fail("ARREADY was low, so the cycle checks do not apply");
-  const long earliest = check_limits(h, *log, 0);
-  long at_limit = 0;
-  for (size_t i = 0; i < log->reads.size(); i++)
-    if (log->counting(log->reads[i].ctx, log->reads[i].handshake - 1, i) ==
-        log->limit_at(log->reads[i].ctx, log->reads[i].handshake - 1) - 1)
-      at_limit++;
+  check_limits(h, *log, 0);
+  const bool met = aims(at_limit, earliest);
   h.info("limit: " + std::to_string(log->reads.size()) + " reads checked, " + std::to_string(at_limit) +
          " taken with their context one below its limit, " + std::to_string(earliest) +
-         " taken in the first cycle the limit allowed");
-  expect_stat(h, at_limit > 100 && earliest > 10, "too few reads taken with the context one below its limit");
+         " taken in the first cycle the limit allowed, " + std::to_string(steps) + " limit changes, " +
+         std::to_string(holds) + " holds to catch two reads of context 0");
+  expect_stat(h, met, "too few reads taken with the context one below its limit");
 }
 
 // ---------------------------------------------------------------------------
