@@ -554,7 +554,11 @@ blocks whose channel blocks all cross a 4 KB line and memory latencies of up to
 ``test-top-reduced-limit_deep``) no context had more than three reads
 counting, and only limits 1 and 2 ever held a read back. The block reads two
 descriptors ahead and fetches one channel block at a time, so a limit of 3 or
-more leaves a context's reads as they are.
+more leaves a context's reads as they are. Three reads count together only a
+few times in a run, so the first phase runs on in steps of 5,000 cycles, up to
+16 steps, until limits 1 to 3 have been reached and 1 and 2 have held a read
+back. Seed 4 of ``test-top-limit_deep`` needed 35,000 more cycles. Seeds 1 to 3
+and 5 of it and seeds 1 to 7 of ``test-top-reduced-limit_deep`` needed none.
 
 ``egress_shared`` counts the pages each context holds from the ports: its
 groups take words in order from their issue (reported by the latency monitor),

@@ -493,7 +493,43 @@ void test_limit_deep(Harness &h) {
       if (h.est.unposted(c) < 4 && h.sb.pending(c) < 24) h.send(c, h.env.uniform(1, 2), random_channel(h));
   });
 
+  // Per limit: reads, the most counting when one was taken, reads taken in the first cycle allowed
+  struct Tally {
+    long reads = 0, held_back = 0;
+    int most = 0;
+  };
+  auto tally_reads = [&] {
+    std::map<int, Tally> tally;
+    for (size_t i = 0; i < log->reads.size(); i++) {
+      const ReadLog::Read &r = log->reads[i];
+      const long taken = r.handshake - 1;
+      const int limit = limit_at(r.ctx, taken);
+      const int count = log->counting(r.ctx, taken, i);
+      if (count >= limit)
+        h.env.fail(ctx_name(r.ctx) + ": read of " + hex(r.addr) + " handshaken at cycle " + std::to_string(r.handshake) +
+                   ", so taken at " + std::to_string(taken) + " with " + std::to_string(count) +
+                   " reads of the context counting and AXI_LIMIT " + std::to_string(limit) + " in force");
+      // A limit changed in the cycle before leaves that cycle out of the tally
+      if (limit_at(r.ctx, taken - 1) != limit) continue;
+      Tally &t = tally[limit];
+      t.reads++;
+      t.most = std::max(t.most, count + 1);
+      t.held_back += log->counting(r.ctx, taken - 1, i) >= limit;
+    }
+    return tally;
+  };
+  auto aims_met = [&](std::map<int, Tally> tally) {
+    for (int limit = 1; limit <= 3; limit++)
+      if (tally[limit].most != limit || (limit < 3 && tally[limit].held_back == 0)) return false;
+    return true;
+  };
+
+  // Limits 1 to 3 are all set in the first phase. Three reads of one context
+  // count together only a few times in 25,000 cycles, and seed 4 of the full
+  // build had none at limit 3, so the phase runs on in steps of 5,000 cycles,
+  // up to 16, until every aim is met.
   const int phases = h.num_ctx >= 8 ? 1 : 2;
+  int extra = 0;
   for (int phase = 0; phase < phases; phase++) {
     if (phase > 0)
       for (int c : ctxs) {
@@ -503,38 +539,19 @@ void test_limit_deep(Harness &h) {
         limits[c].push_back({log->b_rise, value});
       }
     h.env.run(h.num_ctx >= 8 ? 25000 : 30000);
+    if (phase == 0)
+      for (; extra < 16 && !aims_met(tally_reads()); extra++) h.env.run(5000);
   }
   feeding = false;
   h.finish_clean(ctxs);
   if (log->arready_low > 0) h.env.fail("ARREADY was low, so the cycle checks do not apply");
 
-  // Per limit: reads, the most counting when one was taken, reads taken in the first cycle allowed
-  struct Tally {
-    long reads = 0, held_back = 0;
-    int most = 0;
-  };
-  std::map<int, Tally> tally;
-  for (size_t i = 0; i < log->reads.size(); i++) {
-    const ReadLog::Read &r = log->reads[i];
-    const long taken = r.handshake - 1;
-    const int limit = limit_at(r.ctx, taken);
-    const int count = log->counting(r.ctx, taken, i);
-    if (count >= limit)
-      h.env.fail(ctx_name(r.ctx) + ": read of " + hex(r.addr) + " handshaken at cycle " + std::to_string(r.handshake) +
-                 ", so taken at " + std::to_string(taken) + " with " + std::to_string(count) +
-                 " reads of the context counting and AXI_LIMIT " + std::to_string(limit) + " in force");
-    // A limit changed in the cycle before leaves that cycle out of the tally
-    if (limit_at(r.ctx, taken - 1) != limit) continue;
-    Tally &t = tally[limit];
-    t.reads++;
-    t.most = std::max(t.most, count + 1);
-    t.held_back += log->counting(r.ctx, taken - 1, i) >= limit;
-  }
+  std::map<int, Tally> tally = tally_reads();
   std::string text;
   for (const auto &e : tally)
     text += " limit " + std::to_string(e.first) + ": " + std::to_string(e.second.reads) + " reads, at most " +
             std::to_string(e.second.most) + " counting, " + std::to_string(e.second.held_back) + " taken in the first cycle allowed;";
-  h.info("limit_deep:" + text);
+  h.info("limit_deep:" + text + " first phase " + std::to_string(5000 * extra) + " cycles longer");
   for (int limit = 1; limit <= 3; limit++) {
     const Tally &t = tally[limit];
     expect_stat(h, t.most == limit, "AXI_LIMIT " + std::to_string(limit) + " was not reached");
