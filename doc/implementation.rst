@@ -110,11 +110,17 @@ each part.
 +-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
 | part                    | unit               | instances | cells             | worst setup slack | make target                           |
 +=========================+====================+===========+===================+===================+=======================================+
+| ``jmd_csr``             | jmd_csr            | 1         | 8,051             | +1558.2 ps        | ``synth-reduced-jmd_csr``             |
++-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
+| ``jmd_ctx``             | jmd_ctx            | 1         | 4,841             | +1806.7 ps        | ``synth-reduced-jmd_ctx``             |
++-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
+| ``jmd_jobq``            | jmd_jobq           | 1         | 13,568 (2 macros) | +1495.4 ps        | ``synth-reduced-jmd_jobq``            |
++-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
 | ``jmd_sched``           | jmd_sched          | 1         | 12,573            | +1243.8 ps        | ``synth-reduced-jmd_sched``           |
 +-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
 | ``jmd_soft``            | jmd_soft           | 1         | 15,142            | +809.2 ps         | ``synth-reduced-jmd_soft``            |
 +-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
-| ``jmd_ingress``         | jmd_ingress        | 1         | 24,984 (2 macros) | +1352.0 ps        | ``synth-reduced-jmd_ingress``         |
+| ``jmd_ingress``         | jmd_ingress        | 1         | 24,921 (2 macros) | +1361.9 ps        | ``synth-reduced-jmd_ingress``         |
 +-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
 | ``jmd_chst_control``    | jmd_chst           | 1         | 2,391             | +1719.7 ps        | ``synth-reduced-jmd_chst_control``    |
 +-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
