@@ -85,7 +85,7 @@ Findings
      - serious
      - Stage budget of 18 cycles with compare stages packed per cycle and a
        merge tree. One stage is synthesized and timed early.
-     - ``make syn-stage``: one full-build stage meets 400 MHz at the slow corner after synthesis (+655 ps for stage 15, ideal clock, no layout). The pair latency is 16 cycles. ``test-top-latency`` measures 356 cycles for a 16-vector group at K 16.
+     - ``make syn-stage``: one full-build stage meets 400 MHz at the slow corner after synthesis (+747.8 ps for stage 15, ideal clock, no layout). The pair latency is 16 cycles. ``test-top-latency`` measures at most 348 cycles from group issue to the last LLR beat for a 16-vector group at K 16.
    * - 10
      - A context committed to 25% with a small egress reserve got about 19%
        while 15 contexts flooded the shared pool.

@@ -51,22 +51,19 @@ Unit synthesis
 --------------
 
 Every unit of the full build is synthesized alone and timed at the slow
-corner at 400 MHz. The rows come from one ``make synth`` on commit 15fd605,
-whose report step started beside the last unit because the target lacked a
-dependency, so the glue and the report were run again as ``make
-synth-glue`` and ``make synth-report`` on the same netlists. The quiesce and
-epoch fixes after that commit changed ``jmd_csr``, ``jmd_ctx``, ``jmd_jobq``
-and the glue. A ``make synth`` of this tree was stopped after those three
-units to leave the machine to the layouts, and their rows below are from it.
-The other units' RTL is the same in both trees. The glue row and the
-``syn/ports.py`` figures are from 15fd605, so the new connection from
-``jmd_csr``'s write decode to ``jmd_jobq`` (``o_quiesce``) is not checked by
-``syn/ports.py`` in the full build. ``make sta-reduced`` times it in the
-reduced build.
+corner at 400 MHz. The rows come from one ``make synth`` on commit 740bb2c,
+which took 2 h 32 min beside the layouts, and its report step paired the
+connections between units with ``syn/ports.py``.
 
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
 | unit                                | cells               | area (um^2, macros included) | worst setup slack | feedthroughs | make target           |
 +=====================================+=====================+==============================+===================+==============+=======================+
+| ``jmd_csr``                         | 30,383              | 3,748.3                      | +1414.1 ps        | 4            | ``synth-jmd_csr``     |
++-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
+| ``jmd_ctx``                         | 18,819              | 2,584.7                      | +1744.1 ps        | 0            | ``synth-jmd_ctx``     |
++-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
+| ``jmd_jobq``                        | 48,423 (10 macros)  | 9,394.7                      | +1272.8 ps        | 1            | ``synth-jmd_jobq``    |
++-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
 | ``jmd_sqrd``                        | 337,489             | 43,825.2                     | +467.2 ps         | 2            | ``synth-jmd_sqrd``    |
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
 | ``jmd_chst``                        | 117,020 (23 macros) | 51,987.3                     | +1221.1 ps        | 6            | ``synth-jmd_chst``    |
@@ -88,7 +85,7 @@ reduced build.
 
 No unit has negative setup slack. Counting stage 15 sixteen times, the full
 build is at most 3,913,978 cells. ``syn/ports.py`` over the eleven timing
-logs of 15fd605 pairs 147 connections between units, 31 of them chained
+logs of the run pairs 147 connections between units, 31 of them chained
 through a feedthrough, and none fails. The worst is a chain from ``jmd_rot`` through
 the ``jmd_chst`` write-ready feedthrough into ``jmd_sqrd`` at +810.6 ps.
 

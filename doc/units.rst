@@ -680,18 +680,12 @@ o_child_sym    ``K_PER_CYCLE x CHILDREN x SYM_W``       child symbols at row ``r
 ``o_path`` follows the head over the four beats of the frame, and the
 children follow four cycles later in the same beat order.
 
-Stage 15 of the full build synthesizes to 175,797 ASAP7 cells, 14,317 of
-them registers, and meets 400 MHz at the slow corner with 655 ps of worst
-setup slack (``make syn-stage``, which runs the ORFS Yosys step and then
-OpenSTA with an ideal clock and no wire load). The worst paths are the
-child sums (655 ps) in ``jmd_lvl_metric`` and the interference cancellation
-(670 ps) in ``jmd_lvl_cancel``. The merge layers keep at least 685 ps. Stage
-15 carries no ``z``, so other stages are larger by their ``z`` chain,
-``4 r Z_W`` registers for row ``r``. This run predates the split of
-``jmd_lvl`` into its parts, which left its logic unchanged. The unit
-synthesis of ``make synth`` in ``implementation.rst`` ran the same
-``synth-jmd_level`` step after the split, and its cell count and slack for
-stage 15 differ from the figures here.
+Stage 15 of the full build synthesizes to 180,726 ASAP7 cells and meets
+400 MHz at the slow corner with 747.8 ps of worst setup slack
+(``make synth-jmd_level``, OpenSTA with an ideal clock and no wire load, see
+the unit synthesis table in ``implementation.rst``). Its worst path is in
+the merge network of ``jmd_bmrg``. Stage 15 carries no ``z``, so other stages
+are larger by their ``z`` chain, ``4 r Z_W`` registers for row ``r``.
 
 In the reduced build ``jmd_lvl`` at stage 7 synthesizes to 40,981 cells
 (``make synth-reduced-jmd_lvl``). Its three parts, synthesized alone for
