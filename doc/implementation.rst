@@ -321,38 +321,54 @@ cell counts here are those of the placed design.
 +--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
 | ``jmd_sqrd_operand``           | 10,357 | 5.6%        | +792.8 / +115.1 ps | +1515.7 / +64.5 ps | 0   | 0        | 15fd605 | ``pnr-jmd_sqrd_operand``    |
 +--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
+| ``jmd_sqrd_tag``               | 166    | 45.1%       | +2165.7 / +12.3 ps | +2256.0 / +23.2 ps | 0   | 0        | 740bb2c | ``pnr-jmd_sqrd_tag``        |
++--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
+| ``jmd_lvl_cancel``, stage 7    | 9,041  | 41.5%       | +984.8 / +17.2 ps  | +1716.7 / +1.5 ps  | 0   | 0        | 740bb2c | ``pnr-jmd_lvl_cancel``      |
++--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
+| ``jmd_egress_rsv``             | 3,313  | 41.0%       | +1288.8 / +74.8 ps | +1844.5 / +44.0 ps | 0   | 0        | 740bb2c | ``pnr-jmd_egress_rsv``      |
++--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
+| ``jmd_chst_soft_store``        | 2,235  | 40.9%       | +1542.3 / +57.7 ps | +1958.1 / +42.6 ps | 0   | 0        | 740bb2c | ``pnr-jmd_chst_soft_store`` |
++--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
+| ``jmd_sqrd_scalar``            | 4,842  | 41.6%       | +1179.8 / +42.8 ps | +1895.6 / +33.9 ps | 0   | 0        | 740bb2c | ``pnr-jmd_sqrd_scalar``     |
++--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
+| ``jmd_rot_operand``            | 5,111  | 45.3%       | +1613.2 / +42.9 ps | +1949.2 / +14.9 ps | 0   | 0        | 740bb2c | ``pnr-jmd_rot_operand``     |
++--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
+| ``jmd_sqrd_job``               | 3,203  | 24.8%       | +1358.5 / +57.1 ps | +1832.0 / +42.3 ps | 0   | 0        | 740bb2c | ``pnr-jmd_sqrd_job``        |
++--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
+| ``jmd_sqrd_wb``                | 6,855  | 13.2%       | +977.5 / +91.5 ps  | +1556.9 / +54.3 ps | 0   | 0        | 740bb2c | ``pnr-jmd_sqrd_wb``         |
++--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
+| ``jmd_chst_qh_store`` (fails)  | 3,363  | 41.7%       | +1559.1 / -3.3 ps  | +1952.4 / -14.4 ps | 0   | 0        | 740bb2c | ``pnr-jmd_chst_qh_store``   |
++--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
 
-Every run passes. The flow files of the layout mode (``syn/config.mk``,
-``syn/constraint.sdc``, ``syn/flow.sh`` and ``syn/layout_check.tcl``) are
-those of this tree in every run, with the stock runtime settings of the
-flow. ``jmd_ctx`` and ``jmd_csr`` come from e6300f9, whose RTL is this
-tree's. The parts from 15fd605 differ from this tree's RTL only in
-``jmd_csr.sv``, ``jmd_ctx.sv``, ``jmd_axi_rd.sv`` and ``jmd_top.sv``, which
-none of them reads. ``jmd_egress_pack`` and ``jmd_sqrd_matrix`` were stopped in detailed
-routing to free memory and resumed from the same run's global route. The
-parts laid out from f5f3bd7 were run on a tree whose ``rtl/`` differs from
-this tree's in the same four files only. For the parts from earlier commits,
-``git diff`` from their commit to this tree touches no file the part reads,
-apart from ``jmd_pkg.sv`` for ``jmd_bmrg`` and ``jmd_lvl_metric``, whose
-netlists from ``synth-reduced-<part>`` were compared with the runs' own and
-are the same file. The level stage parts are laid out at stage 7. Of them
-only ``jmd_lvl_cancel`` and ``jmd_bmrg`` take the stage as a parameter, and
-stage 7 is their widest instance, so stages 0 to 6 stand on these layouts
-and are not laid out.
+Every run but ``jmd_chst_qh_store`` passes. The flow runs with its stock
+runtime settings. The parts from 740bb2c were laid out on that commit, the
+release candidate, whose RTL and flow files are those of this tree. The
+other rows come from earlier commits whose flow inputs for that part are
+the same. ``git diff`` from each of them to this tree touches none of the
+RTL files the part reads, ``syn/flow.sh`` in its layout mode or
+``syn/layout_check.tcl``. For ``jmd_bmrg`` and ``jmd_lvl_metric`` it also
+shows ``jmd_pkg.sv``, and in ``syn/config.mk`` and ``syn/constraint.sdc``
+the die sizes of other parts and a comment. Their netlists from
+``synth-reduced-<part>`` were compared with the runs' own and are the same
+file. ``jmd_egress_pack`` and ``jmd_sqrd_matrix`` were stopped in detailed
+routing to free memory and resumed from the same run's global route, and
+so was ``jmd_sqrd_result``, which was stopped by mistake. The level stage
+parts are laid out at stage 7. Of them only ``jmd_lvl_cancel`` and
+``jmd_bmrg`` take the stage as a parameter, and stage 7 is their widest
+instance, so stages 0 to 6 stand on these layouts and are not laid out.
 
-``jmd_jobq`` passed its layout on f5f3bd7 (14,812 cells, WC +1272.2 /
-+36.3 ps, BC +1821.7 / +0.7 ps) before the quiesce fixes changed it, and its
-layout of this tree's RTL had not finished when these figures were taken,
-so it is not in the table. The parts without a layout on this tree are
-``jmd_jobq``, ``jmd_egress_store``, ``jmd_egress_rsv``,
-``jmd_chst_qh_store``, ``jmd_chst_soft_store``, ``jmd_rot_operand``,
-``jmd_lvl_cancel``, ``jmd_sqrd_job``, ``jmd_sqrd_tag``, ``jmd_sqrd_result``,
-``jmd_sqrd_scalar`` and ``jmd_sqrd_wb``. The machine has 24 GB, and
-detailed routing takes about 10 GB for ``jmd_ingress`` and 13 GB for
-``jmd_egress_store``, so the parts ran two to four at a time.
-``jmd_egress_store`` was stopped in detailed routing when the memory ran out
-and was not started again, and ``jmd_egress_rsv`` was stopped the same way
-in its first run. The sum of the parts' cells is therefore not given.
+``jmd_chst_qh_store`` misses hold by 3.3 ps at WC and 14.4 ps at BC. Its
+write-data ports drive the data pins of its ``fakeram7_64x256`` macros
+through a buffer, and the macros' clock pins sit 40 to 65 ps later in the
+clock tree than the launch clock that the SDC gives the ports. Hold is repaired after clock tree
+synthesis and after global routing (695 hold buffers), and detailed routing
+then leaves these paths short. A second run that repaired hold with a 20 ps
+margin stopped in clock tree synthesis at the resizer's limit on buffers
+(718 hold buffers). A register on the write port inside the part would make
+these paths short ones between flip-flop and macro of the same clock tree,
+at the cost of a cycle of write latency, and is not in this tree.
+
+LAYOUT_PENDING
 
 Earlier layouts (14 parts, all passing, worst WC setup +386.6 ps) used the
 65 ps budget and the units before their split, so they are not counted here.
