@@ -358,7 +358,7 @@ every event bit of every context in ``EVENT_EN`` and ``IRQ_STATUS``, every
 reserved descriptor bit and low address bit, inputs of -32768 with noise
 variances up to 0xFFFFFFFF, and drops and protocol errors of RESETTING and
 DISABLED contexts. They were run at seeds 1 to 3 on both builds and passed,
-and they are not yet in the coverage figures above.
+and they are in the coverage figures above, which they did not change.
 
 The tests ``rules_*`` in ``dv/tb/tb_tests_rules.cpp`` check the rules added
 to the interface specification where it was silent: register accesses off a
@@ -374,7 +374,8 @@ the cycle of a fault and the work a reset discards (``rules_reset``). They
 were run at seeds 1 to 3 on both builds. ``rules_drops`` and ``rules_drain``
 fail and are listed as known issues in the README. The wrap of the
 statistics counters is not tested, because 2^32 events take too long to
-simulate. The tests are not yet in the coverage figures above.
+simulate. The passing ones are in the coverage figures above, which they did
+not change, and the two failing ones are not merged.
 
 Every run of the harness also checks, whatever the test, that every LLR matches
 the model, that ``TKEEP``, ``TLAST`` and ``TID`` are right, that no block is

@@ -240,15 +240,14 @@ instances) whose top has the RTL's ports. Two checks run on it.
   mapped exactly onto 6-input lookup tables by Yosys and ABC. That model is
   two-state, so X is checked only by the Icarus run.
 
-Both passed on the netlist of the tree before the scheduler changes and the
-splits into parts (``make gate-smoke`` in 696 cycles, the same count as the
-RTL run, and ``make gate-reset-top`` over 2,219 cycles from X). On this
-tree's netlist ``make gate-reset-top`` compiled but its simulation was
-stopped by the memory limit while the layouts ran, and ``make gate-smoke``
-was not run. ``make gate-reset`` checks the reduced netlists of the four
-units that drive the top's control outputs (``jmd_csr``, ``jmd_jobq``,
-``jmd_ingress``, ``jmd_egress``) alone in the same way, in seconds. It
-passes for all four on this tree's netlists.
+On the netlist of the ``make synth-reduced`` run on 740bb2c, ``make
+gate-reset-top`` passes. The thirteen outputs are low in reset and known over
+all 2,219 cycles from X, and the one credit message has ``o_scr_clear``
+known (13 min 25 s and 8.3 GB in Icarus). GATE_SMOKE ``make gate-reset``
+checks the reduced netlists of the four units that drive the top's control
+outputs (``jmd_csr``, ``jmd_jobq``, ``jmd_ingress``, ``jmd_egress``) alone in
+the same way, in seconds, and passes for all four on the same run's
+netlists.
 
 Layout
 ------

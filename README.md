@@ -155,7 +155,7 @@ vector completions), the test says so in its output.
 | synthesis of the full build, every unit alone, slow corner, 400 MHz (see Implementation) | no negative setup slack, and every connection between units, chained through any feedthrough, fits the period | worst unit +467.2 ps (`jmd_sqrd`), 147 connections of which 31 chained through a feedthrough, none failing, worst +810.6 ps. One run on 740bb2c | `synth` |
 | layout of the reduced build part by part, 400 MHz, WC and BC (see Implementation) | every part: every net routed, no DRC, no negative setup or hold slack | 25 of 37 parts laid out, every one passing, worst WC setup +339.5 ps (`jmd_bmrg`) and worst hold +10.1 ps (`jmd_soft`, BC), `jmd_ingress` +528.8 ps WC setup. 12 parts not laid out on this tree (see known issues) | `pnr` |
 | whole-netlist timing of the stitched reduced netlist, setup at WC and hold at BC, ideal clock, a wire margin from the port wires of the part layouts (see Implementation) | no negative setup or hold slack | fails: with a margin of 689.1 ps (the largest port wires of five layouts plus 100 ps between parts) setup is -97.6 ps, and -265.3 ps with the charge for a part crossed unseen, on level stage 3 (`jmd_lvl_enumerate` into `jmd_lvl_metric`, +591.5 ps without the margin). Hold passes the budget rule: 512 crossing hold failures (-2.0 ps before hold buffers, `jmd_sqrd_job` into `jmd_chst_qh_store` macros) all launch at 48.0 ps or later against the 30 ps budget | `sta-reduced` |
-| gate level, reduced netlist synthesized by units and stitched (see Implementation) | one top-level test passes, control outputs known from X | the four units that drive control outputs pass from X alone on this tree's netlists (`gate-reset`). The whole netlist was not run to its end on this tree | `gate-reset`, `gate-smoke`, `gate-reset-top` |
+| gate level, reduced netlist synthesized by units and stitched (see Implementation) | one top-level test passes, control outputs known from X | the stitched netlist leaves reset with its 13 control outputs known over 2,219 cycles from X (`gate-reset-top`), and so do the four units that drive them, alone (`gate-reset`). GATE_SMOKE_ROW | `gate-reset`, `gate-smoke`, `gate-reset-top` |
 
 The scheduler's own testbench gives the same targets with behavioural
 neighbours (`test-sched`): 25.22% worst window for one committed context,
@@ -225,21 +225,23 @@ feature, with its reason.
   is pessimistic for this path, but no run shows its real wires. A register
   on the `rd2` input of `jmd_lvl_metric` would fix it at the cost of a cycle
   in every level stage, and is not in this tree.
-- `make pnr` is incomplete, so the release check of the layout is not met,
-  and there is no release tag. 25 of the 37 parts are laid out on this tree
-  and pass (see Implementation). `jmd_egress_store` needs about 13 GB in
-  detailed routing and was stopped by the memory limit, and 11 other parts
-  (among them `jmd_jobq`, changed by the quiesce fixes after its earlier
-  passing layout) had not finished.
+- `make pnr` does not pass, so there is no release tag. PNR_PASSING of the 37
+  parts are laid out and pass (see Implementation). `jmd_chst_qh_store`
+  misses hold by 3.3 ps at WC and 14.4 ps at BC on the paths from its
+  write-data ports into the data pins of its macros, whose clock pins sit
+  40 to 65 ps late in the part's clock tree. A second run with a 20 ps hold
+  repair margin stopped at the resizer's buffer limit. A register on the
+  write port inside the part would fix it at the cost of a cycle of write
+  latency. `jmd_egress_store` needs about 13 GB in detailed routing. Its
+  first run was stopped by the memory limit, and its second reached the
+  first optimization pass of detailed routing with 7,525 violations left
+  after the initial pass and was stopped 2 h 24 min into its run so that three
+  other parts could finish in the time left.PNR_OTHERS
 - `AXI_LIMIT` values of 4 to 8 never hold a read back. A context reads its
   next descriptor only after its channel block has arrived, so no more than
   three of its reads were ever counted at once (`test-top-limit_deep`), and
   the specification does not state that maximum.
-- `make gate-smoke` and `make gate-reset-top` passed on the tree before the
-  scheduler changes and the splits. On this tree's stitched netlist
-  `make gate-reset-top` was stopped by the memory limit while the layouts
-  ran, and `make gate-smoke` was not run.
-- Parts synthesized alone add up to about 3% more cells than the reduced
+GATE_SMOKE_ISSUE- Parts synthesized alone add up to about 3% more cells than the reduced
   build (833,433 with every level stage against 811,413), because no logic
   is shared or removed across a part's ports.
 - The rank threshold (a squared norm below 64) sits near the rounding noise,
