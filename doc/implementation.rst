@@ -243,7 +243,9 @@ instances) whose top has the RTL's ports. Two checks run on it.
 On the netlist of the ``make synth-reduced`` run on 740bb2c, ``make
 gate-reset-top`` passes. The thirteen outputs are low in reset and known over
 all 2,219 cycles from X, and the one credit message has ``o_scr_clear``
-known (13 min 25 s and 8.3 GB in Icarus). GATE_SMOKE ``make gate-reset``
+known (13 min 25 s and 8.3 GB in Icarus). ``make gate-smoke`` passes too,
+in 702 cycles, the same count as the RTL run of the smoke test on the
+reduced build (24 min with the lookup-table mapping, 3.3 GB). ``make gate-reset``
 checks the reduced netlists of the four units that drive the top's control
 outputs (``jmd_csr``, ``jmd_jobq``, ``jmd_ingress``, ``jmd_egress``) alone in
 the same way, in seconds, and passes for all four on the same run's
@@ -336,6 +338,8 @@ cell counts here are those of the placed design.
 +--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
 | ``jmd_sqrd_wb``                | 6,855  | 13.2%       | +977.5 / +91.5 ps  | +1556.9 / +54.3 ps | 0   | 0        | 740bb2c | ``pnr-jmd_sqrd_wb``         |
 +--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
+| ``jmd_sqrd_result``            | 11,166 | 17.7%       | +1268.6 / +79.4 ps | +1765.1 / +35.0 ps | 0   | 0        | 740bb2c | ``pnr-jmd_sqrd_result``     |
++--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
 | ``jmd_chst_qh_store`` (fails)  | 3,363  | 41.7%       | +1559.1 / -3.3 ps  | +1952.4 / -14.4 ps | 0   | 0        | 740bb2c | ``pnr-jmd_chst_qh_store``   |
 +--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
 
@@ -359,15 +363,26 @@ instance, so stages 0 to 6 stand on these layouts and are not laid out.
 ``jmd_chst_qh_store`` misses hold by 3.3 ps at WC and 14.4 ps at BC. Its
 write-data ports drive the data pins of its ``fakeram7_64x256`` macros
 through a buffer, and the macros' clock pins sit 40 to 65 ps later in the
-clock tree than the launch clock that the SDC gives the ports. Hold is repaired after clock tree
-synthesis and after global routing (695 hold buffers), and detailed routing
+clock tree than the launch clock that the SDC gives the ports. Hold is
+repaired after clock tree synthesis and after global routing (695 hold buffers), and detailed routing
 then leaves these paths short. A second run that repaired hold with a 20 ps
 margin stopped in clock tree synthesis at the resizer's limit on buffers
 (718 hold buffers). A register on the write port inside the part would make
 these paths short ones between flip-flop and macro of the same clock tree,
 at the cost of a cycle of write latency, and is not in this tree.
 
-LAYOUT_PENDING
+Two parts have no layout on this tree. ``jmd_egress_store`` needs about
+13 GB in detailed routing, so it runs beside small parts only. Its first run
+was stopped by the memory limit. Its second reached the first optimization
+pass of detailed routing, with 7,525 violations left after the initial pass,
+and was stopped 2 h 24 min into the run to free memory for three other parts
+in the time left. ``jmd_jobq`` passed its layout on f5f3bd7 (14,812 cells,
+WC +1272.2 / +36.3 ps, BC +1821.7 / +0.7 ps) before the quiesce fixes
+changed it, and its run on 740bb2c was still in detailed routing when these
+figures were taken. The machine has 24 GB and 8 cores, and the parts ran two
+to five at a time beside the full-build synthesis. With two parts missing,
+the layouts' cell counts are not summed. The synthesized parts are summed
+after the parts table above.
 
 Earlier layouts (14 parts, all passing, worst WC setup +386.6 ps) used the
 65 ps budget and the units before their split, so they are not counted here.

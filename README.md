@@ -153,9 +153,9 @@ vector completions), the test says so in its output.
 | proofs at small sizes | every proof decided | 18 proofs, all unbounded (PDR or k-induction), see `doc/formal.rst` | `formal` |
 | deliberate one-line RTL faults of `dv/mutants/mutants.tsv` | 30 rows, each killed or shown equivalent, at most two waived | 30 rows: 26 killed (9 by an RTL assertion, 17 by a testbench check), M24 and M28 equivalent, M18 and M30 waived | `mutants` |
 | synthesis of the full build, every unit alone, slow corner, 400 MHz (see Implementation) | no negative setup slack, and every connection between units, chained through any feedthrough, fits the period | worst unit +467.2 ps (`jmd_sqrd`), 147 connections of which 31 chained through a feedthrough, none failing, worst +810.6 ps. One run on 740bb2c | `synth` |
-| layout of the reduced build part by part, 400 MHz, WC and BC (see Implementation) | every part: every net routed, no DRC, no negative setup or hold slack | 25 of 37 parts laid out, every one passing, worst WC setup +339.5 ps (`jmd_bmrg`) and worst hold +10.1 ps (`jmd_soft`, BC), `jmd_ingress` +528.8 ps WC setup. 12 parts not laid out on this tree (see known issues) | `pnr` |
+| layout of the reduced build part by part, 400 MHz, WC and BC (see Implementation) | every part: every net routed, no DRC, no negative setup or hold slack | fails: 34 of 37 parts laid out and passing, worst WC setup +339.5 ps (`jmd_bmrg`) and worst hold +1.5 ps (`jmd_lvl_cancel`, BC). `jmd_chst_qh_store` misses hold (-3.3 ps WC, -14.4 ps BC), and `jmd_egress_store` and `jmd_jobq` are not laid out on this tree (see known issues) | `pnr` |
 | whole-netlist timing of the stitched reduced netlist, setup at WC and hold at BC, ideal clock, a wire margin from the port wires of the part layouts (see Implementation) | no negative setup or hold slack | fails: with a margin of 689.1 ps (the largest port wires of five layouts plus 100 ps between parts) setup is -97.6 ps, and -265.3 ps with the charge for a part crossed unseen, on level stage 3 (`jmd_lvl_enumerate` into `jmd_lvl_metric`, +591.5 ps without the margin). Hold passes the budget rule: 512 crossing hold failures (-2.0 ps before hold buffers, `jmd_sqrd_job` into `jmd_chst_qh_store` macros) all launch at 48.0 ps or later against the 30 ps budget | `sta-reduced` |
-| gate level, reduced netlist synthesized by units and stitched (see Implementation) | one top-level test passes, control outputs known from X | the stitched netlist leaves reset with its 13 control outputs known over 2,219 cycles from X (`gate-reset-top`), and so do the four units that drive them, alone (`gate-reset`). GATE_SMOKE_ROW | `gate-reset`, `gate-smoke`, `gate-reset-top` |
+| gate level, reduced netlist synthesized by units and stitched (see Implementation) | one top-level test passes, control outputs known from X | the stitched netlist leaves reset with its 13 control outputs known over 2,219 cycles from X (`gate-reset-top`), and so do the four units that drive them, alone (`gate-reset`). The smoke test passes on the netlist in 702 cycles, as on the RTL (`gate-smoke`). All from one `make synth-reduced` on 740bb2c | `gate-reset`, `gate-smoke`, `gate-reset-top` |
 
 The scheduler's own testbench gives the same targets with behavioural
 neighbours (`test-sched`): 25.22% worst window for one committed context,
@@ -174,7 +174,10 @@ feature, with its reason.
   to 3. A block of 64 stored vectors whose stream block is closed by the
   `TLAST` of a vector dropped for lack of credit faults the context with
   `LEN_ERR`, although its descriptor also gives 64 and only stored vectors
-  count. The other checks of the test pass.
+  count. The other checks of the test pass. The rule was added where the
+  specification had been silent, and the design ends a block only at the
+  `TLAST` of a stored vector. Whether the rule or the design changes is
+  not decided.
 - `test-top-rules_drain` and `test-top-reduced-rules_drain` fail at seeds 1
   to 3. Two descriptor reads are in flight when `DRAIN` is written, a good
   one and behind it one with a reserved bit set. When the bad one returns
@@ -183,7 +186,11 @@ feature, with its reason.
   configuration comes into force). When they return in ring order the
   context faults with `DESC_ERR`, but only after the drain has sent its
   sample-credit clear and LLR abort. The specification does not order the
-  two, so the test allows it.
+  two, so the test allows it. The rule that descriptors read before a
+  `DRAIN` are still checked was added where the specification had been
+  silent, and the design discards a descriptor that waits for an earlier one
+  when the drain completes. Whether the rule or the design changes is not
+  decided.
 - `rules_reset` accepts a `STAT_VEC` one above the value read together with
   the `RESET` write, because the specification does not give the cycle in
   which a vector completes. Every run shows exactly one more, whatever the
@@ -225,7 +232,7 @@ feature, with its reason.
   is pessimistic for this path, but no run shows its real wires. A register
   on the `rd2` input of `jmd_lvl_metric` would fix it at the cost of a cycle
   in every level stage, and is not in this tree.
-- `make pnr` does not pass, so there is no release tag. PNR_PASSING of the 37
+- `make pnr` does not pass, so there is no release tag. 34 of the 37
   parts are laid out and pass (see Implementation). `jmd_chst_qh_store`
   misses hold by 3.3 ps at WC and 14.4 ps at BC on the paths from its
   write-data ports into the data pins of its macros, whose clock pins sit
@@ -236,12 +243,14 @@ feature, with its reason.
   first run was stopped by the memory limit, and its second reached the
   first optimization pass of detailed routing with 7,525 violations left
   after the initial pass and was stopped 2 h 24 min into its run so that three
-  other parts could finish in the time left.PNR_OTHERS
+  other parts could finish in the time left. The run of `jmd_jobq` on
+  this tree was still in detailed routing when these figures were taken. It passed on
+  an earlier commit before the quiesce fixes changed it.
 - `AXI_LIMIT` values of 4 to 8 never hold a read back. A context reads its
   next descriptor only after its channel block has arrived, so no more than
   three of its reads were ever counted at once (`test-top-limit_deep`), and
   the specification does not state that maximum.
-GATE_SMOKE_ISSUE- Parts synthesized alone add up to about 3% more cells than the reduced
+- Parts synthesized alone add up to about 3% more cells than the reduced
   build (833,433 with every level stage against 811,413), because no logic
   is shared or removed across a part's ports.
 - The rank threshold (a squared norm below 64) sits near the rounding noise,
