@@ -188,8 +188,8 @@ feature, with its reason.
   sample-credit clear and LLR abort. The specification does not order the
   two, so the test allows it. The rule that descriptors read before a
   `DRAIN` are still checked was added where the specification had been
-  silent, and the design discards a descriptor that waits for an earlier one
-  when the drain completes. Whether the rule or the design changes is not
+  silent, and in the out-of-order case the drain completes before the
+  design checks the second descriptor. Whether the rule or the design changes is not
   decided.
 - `rules_reset` accepts a `STAT_VEC` one above the value read together with
   the `RESET` write, because the specification does not give the cycle in
