@@ -340,10 +340,12 @@ cell counts here are those of the placed design.
 +--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
 | ``jmd_sqrd_result``            | 11,166 | 17.7%       | +1268.6 / +79.4 ps | +1765.1 / +35.0 ps | 0   | 0        | 740bb2c | ``pnr-jmd_sqrd_result``     |
 +--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
+| ``jmd_jobq`` (fails)           | 14,512 | 42.4%       | +1209.5 / +36.6 ps | +1769.7 / -5.8 ps  | 0   | 0        | 740bb2c | ``pnr-jmd_jobq``            |
++--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
 | ``jmd_chst_qh_store`` (fails)  | 3,363  | 41.7%       | +1559.1 / -3.3 ps  | +1952.4 / -14.4 ps | 0   | 0        | 740bb2c | ``pnr-jmd_chst_qh_store``   |
 +--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
 
-Every run but ``jmd_chst_qh_store`` passes. The flow runs with its stock
+Every run but ``jmd_chst_qh_store`` and ``jmd_jobq`` passes. The flow runs with its stock
 runtime settings. The parts from 740bb2c were laid out on that commit, the
 release candidate, whose RTL and flow files are those of this tree. The
 other rows come from earlier commits whose flow inputs for that part are
@@ -371,16 +373,20 @@ margin stopped in clock tree synthesis at the resizer's limit on buffers
 these paths short ones between flip-flop and macro of the same clock tree,
 at the cost of a cycle of write latency, and is not in this tree.
 
-Two parts have no layout on this tree. ``jmd_egress_store`` needs about
+``jmd_jobq`` misses hold by 5.8 ps at BC on the read address of its
+channel buffer (``hbuf_raddr_r`` into the ``fakeregfile_64x64`` macro),
+where the macro's read clock arrives 18 ps after the register's and the
+macro asks 50 ps of hold. Its layout on f5f3bd7, before the quiesce fixes,
+passed with +0.7 ps of BC hold, and its first run on this tree's RTL did
+not finish in the time it had.
+
+One part has no layout on this tree. ``jmd_egress_store`` needs about
 13 GB in detailed routing, so it runs beside small parts only. Its first run
 was stopped by the memory limit. Its second reached the first optimization
 pass of detailed routing, with 7,525 violations left after the initial pass,
 and was stopped 2 h 24 min into the run to free memory for three other parts
-in the time left. ``jmd_jobq`` passed its layout on f5f3bd7 (14,812 cells,
-WC +1272.2 / +36.3 ps, BC +1821.7 / +0.7 ps) before the quiesce fixes
-changed it, and its run on 740bb2c was still in detailed routing when these
-figures were taken. The machine has 24 GB and 8 cores, and the parts ran two
-to five at a time beside the full-build synthesis. With two parts missing,
+in the time left. The machine has 24 GB and 8 cores, and the parts ran two
+to five at a time beside the full-build synthesis. With one part missing,
 the layouts' cell counts are not summed. The synthesized parts are summed
 after the parts table above.
 
