@@ -48,7 +48,6 @@ module jmd_lvl
 
   // Enumeration to metrics
   logic                                                       enumerate_row_valid;
-  logic   [       R2_W-1:0]                                   enumerate_rd2;
   logic   [K_PER_CYCLE-1:0][     METRIC_W-1:0]                enumerate_parent_metric;
   logic   [K_PER_CYCLE-1:0][ LVL_SQUARE_W-1:0]                enumerate_square;
   logic   [K_PER_CYCLE-1:0][LVL_PRODUCT_W-1:0]                enumerate_product;
@@ -92,7 +91,6 @@ module jmd_lvl
       .i_rst_n        (i_rst_n),
       .i_row_valid    (cancel_row_valid),
       .i_rd           (cancel_rd),
-      .i_rd2          (cancel_rd2),
       .i_pass         (cancel_pass),
       .i_mod          (cancel_mod),
       .i_k            (cancel_k),
@@ -100,7 +98,6 @@ module jmd_lvl
       .i_parent_metric(cancel_parent_metric),
       .i_residual     (cancel_residual),
       .o_row_valid    (enumerate_row_valid),
-      .o_rd2          (enumerate_rd2),
       .o_parent_metric(enumerate_parent_metric),
       .o_square       (enumerate_square),
       .o_product      (enumerate_product),
@@ -114,8 +111,9 @@ module jmd_lvl
   jmd_lvl_metric u_metric (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
+      .i_rd2_valid    (cancel_row_valid),
+      .i_rd2          (cancel_rd2),
       .i_row_valid    (enumerate_row_valid),
-      .i_rd2          (enumerate_rd2),
       .i_parent_metric(enumerate_parent_metric),
       .i_square       (enumerate_square),
       .i_product      (enumerate_product),

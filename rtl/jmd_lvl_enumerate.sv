@@ -17,7 +17,6 @@ module jmd_lvl_enumerate
     // the frame's row, held for the frame
     input  logic                                               i_row_valid,
     input  logic   [        R_W-1:0]                           i_rd,
-    input  logic   [       R2_W-1:0]                           i_rd2,
     input  logic                                               i_pass,
     input  mod_e                                               i_mod,
     input  kmode_e                                             i_k,
@@ -25,9 +24,8 @@ module jmd_lvl_enumerate
     input  logic   [K_PER_CYCLE-1:0]                           i_parent_valid,
     input  logic   [K_PER_CYCLE-1:0][ METRIC_W-1:0]            i_parent_metric,
     input  logic   [K_PER_CYCLE-1:0][      B_W-1:0]            i_residual,
-    // the row's rd2, one cycle after the input row and held for the frame
+    // row strobe, one cycle after the input row
     output logic                                               o_row_valid,
-    output logic   [       R2_W-1:0]                           o_rd2,
     // children in Schnorr-Euchner order, two cycles after the input row
     output logic   [K_PER_CYCLE-1:0][ METRIC_W-1:0]            o_parent_metric,
     output logic   [K_PER_CYCLE-1:0][ SQUARE_W-1:0]            o_square,
@@ -73,7 +71,6 @@ module jmd_lvl_enumerate
   logic                                                 frame3_r;
   logic   [ THRESHOLDS-1:0][THRESHOLD_W-1:0]            threshold_b_r;
   logic   [        R_W-1:0]                             rd_b_r;
-  logic   [       R2_W-1:0]                             rd2_b_r;
   logic                                                 pass_b_r;
   mod_e                                                 mod_b_r;
   kmode_e                                               k_b_r;
@@ -129,7 +126,6 @@ module jmd_lvl_enumerate
     if (i_row_valid) begin
       threshold_b_r <= threshold_nxt;
       rd_b_r        <= i_rd;
-      rd2_b_r       <= i_rd2;
       pass_b_r      <= i_pass;
       mod_b_r       <= i_mod;
       k_b_r         <= i_k;
@@ -137,7 +133,6 @@ module jmd_lvl_enumerate
   end
 
   assign o_row_valid = frame3_r;
-  assign o_rd2 = rd2_b_r;
 
   // Products and Schnorr-Euchner order
   always_comb begin

@@ -13,9 +13,11 @@ module jmd_lvl_metric
 ) (
     input  logic                                                i_clk,
     input  logic                                                i_rst_n,
-    // the frame's rd2, held for the frame
-    input  logic                                                i_row_valid,
+    // the frame's rd2, one cycle ahead of the row
+    input  logic                                                i_rd2_valid,
     input  logic [       R2_W-1:0]                              i_rd2,
+    // row strobe
+    input  logic                                                i_row_valid,
     // children, one cycle after the row
     input  logic [K_PER_CYCLE-1:0][ METRIC_W-1:0]               i_parent_metric,
     input  logic [K_PER_CYCLE-1:0][ SQUARE_W-1:0]               i_square,
@@ -40,6 +42,7 @@ module jmd_lvl_metric
 
   logic                                               frame4_r;
   logic                                               valid_r;
+  logic [       R2_W-1:0]                             rd2_r;
   logic [       MAGS-1:0][   SUM_W-1:0]               rd2_mult_c_r;
 
   logic [       MAGS-1:0][   SUM_W-1:0]               rd2_mult_nxt;
@@ -55,10 +58,18 @@ module jmd_lvl_metric
     end
   end
 
+  // rd2 is taken a cycle early and registered at the port, so the path from
+  // the previous part carries no logic and the multiples are formed here.
+  always_ff @(posedge i_clk) begin
+    if (i_rd2_valid) begin
+      rd2_r <= i_rd2;
+    end
+  end
+
   // rd2 multiples for |s| = 1, 3, 5, 7
   always_comb begin
     logic [SUM_W-1:0] rd2;
-    rd2 = SUM_W'(i_rd2);
+    rd2 = SUM_W'(rd2_r);
     rd2_mult_nxt[0] = rd2;
     rd2_mult_nxt[1] = (rd2 << 3) + rd2;
     rd2_mult_nxt[2] = (rd2 << 4) + (rd2 << 3) + rd2;
@@ -150,6 +161,8 @@ module jmd_lvl_metric
   assert property (@(posedge i_clk) disable iff (!i_rst_n) out_beat |-> lists_ok);
   a_out_gap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r |-> out_beats_r == '0);
+  a_rd2_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_row_valid |-> $past(i_rd2_valid));
 `endif
 
 endmodule
