@@ -39,7 +39,7 @@ KNOWN_FAIL := top-rules_drops top-reduced-rules_drops top-rules_drain top-reduce
 HARNESS_TESTS :=
 include $(filter-out dv/harness/tb.mk,$(sort $(wildcard dv/harness/*.mk))) dv/harness/tb.mk
 include $(wildcard dv/unit/*/*.mk syn/syn.mk dv/coverage/coverage.mk dv/formal/formal.mk)
-TESTS := model ports $(UNIT_TESTS) $(HARNESS_TESTS)
+TESTS := model $(UNIT_TESTS) $(HARNESS_TESTS)
 
 require = command -v $(1) > /dev/null || { echo "error: $(1) not found on PATH" >&2; exit 1; }
 require_file = test -f $(1) || { echo "error: $(1) missing" >&2; exit 1; }

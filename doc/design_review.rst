@@ -296,8 +296,8 @@ Findings
        checks the sum against the period. ``make sta-reduced`` times the
        stitched reduced netlist whole, with a wire margin measured on the
        layouts' port paths (``make wire-share``).
-     - ``make test-ports`` checks the chaining on hand-written logs and
-       passes. ``make sta-reduced`` fails setup on level stage 3 with the
+     - ``make synth`` runs ``syn/ports.py`` over the units' timing logs.
+       ``make sta-reduced`` fails setup on level stage 3 with the
        measured margin (see the README's known issues).
    * - 33
      - A ``CTRL`` write that sets ``QUIESCE`` takes effect in the cycle

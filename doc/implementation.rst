@@ -40,12 +40,9 @@ path of a port, the delay taken for the register side of that port is an
 upper bound. A chain can pass several units and is followed until it ends at
 a register, and one that comes back to a feedthrough it has already passed
 fails as a loop. Feedthroughs at the ports of ``jmd_top`` are listed but not
-chained, because their other side is outside the block. ``make test-ports``
-runs ``syn/ports.py`` on hand-written logs of a small top (plain
-connections, chains through one and two feedthroughs, a loop and broken
-logs) and checks its verdicts against margins worked out by hand. Before
-placement only data pins are timed, because the
-reset input has no buffer tree until placement.
+chained, because their other side is outside the block. Before placement
+only data pins are timed, because the reset input has no buffer tree until
+placement.
 
 Unit synthesis
 --------------

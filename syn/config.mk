@@ -49,3 +49,11 @@ JMD_UTILIZATION_jmd_sqrd_job = 20
 export CORE_UTILIZATION ?= $(or $(JMD_UTILIZATION_$(JMD_DESIGN)),40)
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# Timing repair
+# In jmd_jobq the channel buffer's read address register drives a
+# fakeregfile_64x64 whose read clock pin sits about 18 ps late in the tree,
+# and with the stock margin detailed routing left these paths 5.8 ps short of
+# the macro's hold at BC. The part repairs hold to 20 ps instead.
+JMD_HOLD_MARGIN_jmd_jobq = 20
+export HOLD_SLACK_MARGIN ?= $(or $(JMD_HOLD_MARGIN_$(JMD_DESIGN)),0)

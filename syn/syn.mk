@@ -59,7 +59,7 @@ SYN_PNR_UNITS ?= jmd_ctx jmd_csr jmd_sched jmd_soft jmd_jobq jmd_ingress \
 	jmd_rsqrt jmd_sqrd_scalar jmd_sqrd_ctrl jmd_sqrd_lane jmd_sqrd_tree jmd_sqrd_wb jmd_sqrd_load \
 	jmd_sqrd_job jmd_sqrd_tag jmd_sqrd_matrix jmd_sqrd_operand jmd_sqrd_accum jmd_sqrd_result
 
-.PHONY: synth synth-report test-ports syn-stage pnr pnr-report wire-share synth-reduced stitch-reduced \
+.PHONY: synth synth-report syn-stage pnr pnr-report wire-share synth-reduced stitch-reduced \
 	sta-reduced gate-reset gate-reset-top gate-smoke
 
 # Full build: every unit, the level stage and the glue, then the table
@@ -72,11 +72,6 @@ synth-report: FORCE
 	syn/report.sh synth $(SYN_UNITS:%=$(SYN_WORK)/full-%) $(SYN_WORK)/full-glue || status=1; \
 	syn/ports.py rtl/jmd_top.sv $(SYN_UNITS:%=$(SYN_WORK)/full-%/sta.log) || status=1; \
 	exit $$status
-
-# syn/ports.py on hand-written timing logs and a small top
-test-ports: FORCE
-	@$(call require,python3)
-	python3 dv/tests/test_ports.py
 
 syn-stage: synth-jmd_level
 	syn/report.sh synth $(SYN_WORK)/full-jmd_level

@@ -71,7 +71,6 @@ RTL is hand-written SystemVerilog for ASAP7.
 | `dv/tb/`, `dv/harness/` | top-level C++ Verilator harness and its tests |
 | `dv/unit/` | unit testbenches |
 | `dv/formal/`, `dv/coverage/`, `dv/mutants/` | proofs, coverage flow, mutant table |
-| `dv/tests/` | hand-written timing logs that `make test-ports` checks `syn/ports.py` against |
 | `syn/` | elaboration script, OpenROAD flow configuration and SDC, synthesis, layout and gate-level scripts |
 | `sw/` | C register header `jmd_regs.h` |
 
@@ -106,7 +105,6 @@ measured). Other targets:
 | `make synth-reduced` | reduced build synthesized by units and stitched into one netlist |
 | `make sta-reduced` | the stitched reduced netlist timed whole, setup at WC and hold at BC |
 | `make wire-share` | wire delay on the worst port paths of the finished layouts at WC, as net delays and as path delay with parasitics less without |
-| `make test-ports` | `syn/ports.py` on hand-written timing logs (part of `make test`) |
 | `make gate-reset-top`, `make gate-smoke` | the stitched netlist from X in Icarus, and the smoke test of the C++ harness on it |
 | `make measure-soak`, `make measure-release` | long soak runs over several seeds, and the ring index wrap test |
 | `make coverage` | line, branch and cover-point coverage of the top-level tests |
