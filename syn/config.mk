@@ -46,6 +46,10 @@ JMD_UTILIZATION_jmd_sqrd_operand = 4
 JMD_UTILIZATION_jmd_sqrd_result = 15
 JMD_UTILIZATION_jmd_sqrd_matrix = 25
 JMD_UTILIZATION_jmd_sqrd_job = 20
+# jmd_egress_store routes 256-bit write and read buses to four macros and
+# its output pick across them, and at 40% its detailed routing was left with
+# thousands of violations, so it gets a larger die.
+JMD_UTILIZATION_jmd_egress_store = 25
 export CORE_UTILIZATION ?= $(or $(JMD_UTILIZATION_$(JMD_DESIGN)),40)
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
