@@ -342,3 +342,18 @@ Findings
        one LLR abort and one credit clear, and pass at seeds 1 to 3.
        ``test-ctx`` checks the shown epoch after every RESET and the held
        last cycle.
+   * - 36
+     - ``make sta-reduced`` charged each crossing path with the port wires
+       measured on the layouts. The path from the ``rd2`` register of
+       ``jmd_lvl_enumerate`` into the ``rd2`` multiples of
+       ``jmd_lvl_metric`` had logic only on the receiving side but missed
+       setup by 97.6 ps in level stage 3 once charged.
+     - minor
+     - ``jmd_lvl_metric`` takes ``rd2`` from ``jmd_lvl_cancel``, a cycle
+       earlier, into a register at its port and forms the multiples from
+       that register, so the crossing carries no logic. ``jmd_lvl_enumerate``
+       no longer passes ``rd2`` on. The stage keeps its latency.
+     - ``test-lvl`` passes on both builds at every stage it runs, and
+       ``jmd_lvl_metric`` asserts that ``rd2`` arrives a cycle ahead of the
+       row. ``make sta-reduced`` and the layouts of both parts are given in
+       the implementation document.
