@@ -69,7 +69,11 @@ be detected with its neighbour's channel. When the block's last group has
 issued the bank is DRAINING, and each reader (rotation, every level stage,
 soft output) releases its own store when the block's last vector passes it.
 The next QR's write into a store waits only for that store's release, so the
-QR overlaps the old block's drain.
+QR overlaps the old block's drain. A ``Q^H`` write passes a register in
+``jmd_chst`` and reaches the RAM one to three cycles after it is taken, in a
+cycle without a ``Q^H`` read. ``jmd_sqrd`` writes ``Q^H`` first and the row
+and soft stores after it, so every write has landed when ``done`` makes the
+bank READY.
 
 Samples arrive as two 256-bit beats per vector. ``jmd_ingress`` stores one
 word per vector in pages of 16 words chained per context, closes a group every

@@ -342,3 +342,30 @@ Findings
        one LLR abort and one credit clear, and pass at seeds 1 to 3.
        ``test-ctx`` checks the shown epoch after every RESET and the held
        last cycle.
+   * - 36
+     - The layout of ``jmd_chst_qh_store`` on 740bb2c missed hold by 3.3 ps
+       at WC and 14.4 ps at BC from its write-data ports into the data pins
+       of its ``fakeram7_64x256`` macros, whose clock pins sit 40 to 65 ps
+       late in the part's clock tree. A second run with a 20 ps hold repair
+       margin ran out of buffers.
+     - serious
+     - ``jmd_chst_qh_store`` registers the write address and data of its
+       RAM. A taken write lands in the first cycle without a ``Q^H`` read,
+       one to three cycles later, and a new write is taken only in a cycle
+       in which the waiting one lands, so ``o_wr_ready`` and the write-back
+       time stay as they were. Reads get no bypass. ``done`` must come at
+       least three cycles after the last ``Q^H`` write, which the store
+       order of ``jmd_sqrd`` gives with ``NUM_LEVELS + 1`` writes to spare.
+     - ``test-chst`` keeps ``done`` three cycles clear of a ``Q^H`` write,
+       counts writes that wait for a read (553 at seed 1) and passes, with
+       assertions on the wait, on a read meeting a waiting write and on the
+       distance of ``done``. With ``done`` one to four cycles after the last
+       write in any store order, as the testbench had it before, the last
+       assertion fires. ``test-sqrd-full`` gives 351 cycles as before.
+       ``test-top-smoke``, ``bank_reuse``, ``iso_qr_share``,
+       ``iso_short_last``, ``llr_egress_short``, ``drain``,
+       ``err_draining``, ``rel_drain``, ``latency`` and ``rate_one_ctx``
+       pass at seed 1, and so do the reduced builds of those that have one.
+       ``rules_drain`` fails in both builds as listed in the README's known
+       issues. The layout (``make pnr-jmd_chst_qh_store``) has not been run
+       on this change.

@@ -347,7 +347,8 @@ cell counts here are those of the placed design.
 
 Every run but ``jmd_chst_qh_store`` and ``jmd_jobq`` passes. The flow runs with its stock
 runtime settings. The parts from 740bb2c were laid out on that commit, the
-release candidate, whose RTL and flow files are those of this tree. The
+release candidate, whose RTL and flow files are those of this tree except
+for the write register of ``jmd_chst_qh_store`` (see below). The
 other rows come from earlier commits whose flow inputs for that part are
 the same. ``git diff`` from each of them to this tree touches none of the
 RTL files the part reads, ``syn/flow.sh`` in its layout mode or
@@ -369,9 +370,11 @@ clock tree than the launch clock that the SDC gives the ports. Hold is
 repaired after clock tree synthesis and after global routing (695 hold buffers), and detailed routing
 then leaves these paths short. A second run that repaired hold with a 20 ps
 margin stopped in clock tree synthesis at the resizer's limit on buffers
-(718 hold buffers). A register on the write port inside the part would make
-these paths short ones between flip-flop and macro of the same clock tree,
-at the cost of a cycle of write latency, and is not in this tree.
+(718 hold buffers). This tree registers the write port inside the part, so
+these paths now run from flip-flops of the macros' own clock tree (see
+jmd_chst in ``units.rst``). The layout in the table above is from 740bb2c,
+before that change, and the part has not been laid out since. The stitched
+netlist in Timing between parts is also from before it.
 
 ``jmd_jobq`` misses hold by 5.8 ps at BC on the read address of its
 channel buffer (``hbuf_raddr_r`` into the ``fakeregfile_64x64`` macro),

@@ -31,7 +31,9 @@ in the next cycle. ``last`` marks the read for the block's last vector, after
 which that store of the bank is released. A store is read at most once per
 frame (``Q^H`` twice). Reads always win. A write from ``jmd_sqrd`` is held
 (``i_wr_ready`` low) while a read uses the store, or while the target store of
-a DRAINING or LOADING bank has not been released by the old block.
+a DRAINING or LOADING bank has not been released by the old block. A taken
+write enters a row store or the soft store in the same cycle, and the ``Q^H``
+store one to three cycles later (see jmd_chst).
 
 Store identifiers for writes: 0 is ``Q^H``, ``1 + s`` is the row store of
 level stage ``s``, ``NUM_LEVELS + 1`` is the soft store.
@@ -59,9 +61,10 @@ A bank goes FREE, LOADING, READY, DRAINING and back to FREE, or DRAINING
 straight to LOADING. ``jmd_sched`` sends ``load`` when it grants the QR job
 (FREE or DRAINING to LOADING) and ``drain`` when the block's last group has
 issued (READY to DRAINING). ``jmd_sqrd`` sends ``done`` after its last write
-(LOADING to READY). The bank is FREE when DRAINING and every store has been
-released. The per-bank ``bank_info_t`` also holds the block sequence number
-and length and the mode bound to the block.
+(LOADING to READY), and at least three cycles after its last ``Q^H`` write.
+The bank is FREE when DRAINING and every store has been released. The per-bank
+``bank_info_t`` also holds the block sequence number and length and the mode
+bound to the block.
 
 jmd_sched
 ---------
@@ -308,7 +311,9 @@ Write-back goes in store order: ``Q^H`` half 0, ``Q^H`` half 1, the row
 stores of stages 0 to ``NUM_LEVELS-1`` and the soft store, at most one entry
 per cycle. ``o_wr_half`` is 0 outside the ``Q^H`` store, the bits of
 ``o_wr_data`` above the entry are 0, and ``perm[k]`` is 0 for ``k >= Nt``.
-``o_done`` follows the last accepted write by one cycle.
+``o_done`` follows the last accepted write by one cycle. Because the ``Q^H``
+halves go first, ``o_done`` comes at least ``NUM_LEVELS + 2`` cycles after the
+last ``Q^H`` write, well past the three cycles ``jmd_chst`` needs to land it.
 
 The epoch is compared in every cycle of write-back. A job that is stale when
 its first write would go out writes nothing. A job that turns stale while a
@@ -432,6 +437,32 @@ released by the time ``done`` arrives. ``i_ctx_flush`` makes both banks of the
 context FREE with every store released, and keeps their ``seq``, ``len`` and
 ``mode``.
 
+The ``Q^H`` store registers its write port, because its macros' clock pins sit
+40 to 65 ps late in the layout's clock tree, and paths from the part's ports
+straight into the macros missed hold. A write taken in cycle t waits in the
+register and is written in the first cycle after t without a ``Q^H`` read. The
+two reads of a vector fall on two consecutive cycles at fixed phases of the
+global frame, so the write lands in one of the other two phases (or in any
+cycle of a frame without a vector), in t + 1 at the earliest and t + 3 at the
+latest. For example, a write taken in the cycle before a vector's half 0 read
+waits through both reads and lands in t + 3. A new write is taken only in a
+cycle without a read, and the waiting write lands in that cycle, so the
+register is never overwritten and ``o_wr_ready`` is the same as for the other
+stores. Write-back takes no extra cycle. The register holds the ``CTX_W + 2``
+bit entry address, the ``QH_HALF_W`` data bits and a valid bit.
+
+Reads get no bypass from the register, because a read can never meet its
+own (context, bank) there. The write enters only a released store of a
+LOADING bank, and the bank turns READY only with ``done``, which must come
+at least three cycles after the last ``Q^H`` write was taken. An earlier
+``done`` would make the bank READY over an entry not yet written.
+``jmd_chst_qh_store`` asserts that no read meets a waiting write and that a
+write waits at most two cycles, and ``jmd_chst_control`` asserts the
+distance of ``done``. A release needs no such care, because the old
+block's last read comes before the write is taken. A flush that meets a
+waiting write leaves it to land in the FREE bank, which is not read again
+before its next block has been written through the same register.
+
 In the full build the ``Q^H`` store and the row stores of stages 5 to 15 map
 to ``fakeram7_64x256`` macros (8 for ``Q^H``, one or two per row store).
 The smaller row stores and the soft store are flops.
@@ -445,7 +476,7 @@ part                       contents
 ``jmd_chst_control``       read requests and releases of every store, one
                            ``jmd_chst_bank`` per (context, bank), the choice
                            of the store a write enters and ``o_wr_ready``
-``jmd_chst_qh_store``      the ``Q^H`` RAM
+``jmd_chst_qh_store``      the ``Q^H`` RAM and its write register
 ``jmd_chst_row_store``     the row RAMs of a run of level stages, in two
                            instances: stages 0 to ``NUM_LEVELS/2 - 1`` and
                            the rest
@@ -454,11 +485,13 @@ part                       contents
 
 The control gives each store a write strobe (``o_store_wr``, one bit per
 store identifier) that is high only in a cycle without a read of that store.
-A store takes its address from its read port while it reads and from
-``i_wr_ctx`` and ``i_wr_bank`` (with ``i_wr_half`` for ``Q^H``) otherwise.
-The row stores are split in two because together they come to about 40,500
-cells in the reduced build (``make synth-reduced-jmd_chst_row_store``), more
-than one layout run should hold.
+A row or soft store takes its address from its read port while it reads and
+from ``i_wr_ctx`` and ``i_wr_bank`` otherwise. The ``Q^H`` store takes it from
+its read port or from its write register, which captured ``i_wr_ctx``,
+``i_wr_bank`` and ``i_wr_half``. The row stores are split in two because
+together they come to about 40,500 cells in the reduced build
+(``make synth-reduced-jmd_chst_row_store``), more than one layout run should
+hold.
 
 jmd_rot
 -------

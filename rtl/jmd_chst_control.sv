@@ -170,6 +170,37 @@ module jmd_chst_control
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (store_rd & (rd_hist_r[0] | rd_hist_r[1] | rd_hist_r[2]) &
           ~STORES'(1 << STORE_QH)) == '0);
+
+  // Done after the last Q^H write has landed
+  // jmd_chst_qh_store lands a write up to three cycles after it is taken, so
+  // a done within that time would make the bank READY over a stale entry.
+  // jmd_sqrd writes every row store and the soft store after Q^H, which keeps
+  // done well clear of it.
+  logic           qh_wr;
+  logic [CTX_W:0] qh_wr_slot;
+  logic [CTX_W:0] done_slot;
+  logic [    1:0] qh_wr_hist_r;
+  logic [CTX_W:0] qh_wr_slot_hist_r[2];
+
+  assign qh_wr      = o_store_wr[STORE_QH];
+  assign qh_wr_slot = {i_wr_ctx, i_wr_bank};
+  assign done_slot  = {i_done_ctx, i_done_bank};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      qh_wr_hist_r <= '0;
+    end else begin
+      qh_wr_hist_r <= {qh_wr_hist_r[0], qh_wr};
+    end
+    qh_wr_slot_hist_r[0] <= qh_wr_slot;
+    qh_wr_slot_hist_r[1] <= qh_wr_slot_hist_r[0];
+  end
+
+  a_done_after_qh_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_done |-> !(qh_wr && qh_wr_slot == done_slot) &&
+          !(qh_wr_hist_r[0] && qh_wr_slot_hist_r[0] == done_slot) &&
+          !(qh_wr_hist_r[1] && qh_wr_slot_hist_r[1] == done_slot));
 `endif
 
 endmodule

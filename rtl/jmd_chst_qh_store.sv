@@ -1,9 +1,11 @@
 // Q^H store of the channel state, one entry per (context, bank, half).
 //
 // The store is one one-port RAM, read by jmd_rot and written by jmd_sqrd
-// through jmd_chst_control. A read always takes the port, and the control
-// strobes i_wr only in a cycle without a read. Read data holds until the next
-// read, which jmd_rot relies on to use half 1 for three cycles.
+// through jmd_chst_control, which strobes i_wr only in a cycle without a read.
+// A taken write waits in a register and reaches the RAM in the next cycle
+// without a read, one to three cycles after i_wr, since reads come in pairs.
+// Read data holds until the next read, which jmd_rot relies on to use half 1
+// for three cycles.
 module jmd_chst_qh_store
   import jmd_pkg::*;
 (
@@ -25,23 +27,73 @@ module jmd_chst_qh_store
 
   localparam int QH_ADDR_W = CTX_W + 2;
 
+  logic [QH_ADDR_W-1:0] rd_addr;
+  logic                 wr_valid_r;
+  logic [QH_ADDR_W-1:0] wr_addr_r;
+  logic [QH_HALF_W-1:0] wr_data_r;
+
+  assign rd_addr = {i_qh_rd_ctx, i_qh_rd_bank, i_qh_rd_half};
+
+  // Write register
+  // The macros' clock pins sit late in the clock tree, so the write address
+  // and data leave flip-flops of that tree to meet hold. A write is taken only
+  // in a cycle without a read, which is also a cycle in which the waiting one
+  // lands, so the register is never overwritten.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_valid_r <= 1'b0;
+    end else if (i_wr) begin
+      wr_valid_r <= 1'b1;
+    end else if (!i_qh_rd) begin
+      wr_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_wr) begin
+      wr_addr_r <= {i_wr_ctx, i_wr_bank, i_wr_half};
+      wr_data_r <= i_wr_data;
+    end
+  end
+
   // Entry address {ctx, bank, half}
   jmd_ram_sp #(
       .DEPTH(NUM_CTX * 4),
       .WIDTH(QH_HALF_W)
   ) u_qh_ram (
-      .i_clk(i_clk),
-      .i_en(i_qh_rd || i_wr),
-      .i_we(!i_qh_rd),
-      .i_addr (i_qh_rd ? QH_ADDR_W'({i_qh_rd_ctx, i_qh_rd_bank, i_qh_rd_half}) :
-                         QH_ADDR_W'({i_wr_ctx, i_wr_bank, i_wr_half})),
-      .i_wdata(i_wr_data),
+      .i_clk  (i_clk),
+      .i_en   (i_qh_rd || wr_valid_r),
+      .i_we   (!i_qh_rd),
+      .i_addr (i_qh_rd ? rd_addr : wr_addr_r),
+      .i_wdata(wr_data_r),
       .o_rdata(o_qh_rd_data)
   );
 
 `ifndef SYNTHESIS
+  logic       wr_waits;
+  logic [1:0] waited_r;
+
+  assign wr_waits = wr_valid_r && i_qh_rd;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !wr_waits) begin
+      waited_r <= '0;
+    end else begin
+      waited_r <= waited_r + 1'b1;
+    end
+  end
+
   a_no_write_under_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr |-> !i_qh_rd);
+
+  // The register gives reads no bypass. Writes enter only a released store of
+  // a LOADING bank, and the bank becomes READY only after they have landed,
+  // so no read meets the (context, bank) of a waiting write.
+  a_no_read_of_waiting_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_waits |-> rd_addr[QH_ADDR_W-1:1] != wr_addr_r[QH_ADDR_W-1:1]);
+  a_write_waits_two :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_waits |-> waited_r < 2'd2);
 `endif
 
 endmodule

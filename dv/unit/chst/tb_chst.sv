@@ -134,6 +134,7 @@ module tb_chst;
   bit                          job_bank;
   item_t                       job_items     [      $];
   int                          job_done_at;
+  int                          qh_taken_at;
   int                          wait_until;
   check_t                      checks_issue  [      $];
   check_t                      checks_data   [      $];
@@ -148,6 +149,7 @@ module tb_chst;
   int                          writes_taken;
   int                          held_release;
   int                          held_read;
+  int                          qh_write_waits;
   int                          drain_to_load;
   int                          drained_free;
   int                          flushes;
@@ -258,6 +260,11 @@ module tb_chst;
       end
     end
 
+    // A Q^H write taken in the last cycle waits in the store for this read
+    if (qh_rd && qh_taken_at == cycle - 1) begin
+      qh_write_waits++;
+    end
+
     // jmd_rot takes Q^H half 1 from the store output for three cycles
     if (!qh_fresh && qh_held_valid) begin
       holds_checked++;
@@ -328,6 +335,9 @@ module tb_chst;
       mem[s][wr_ctx][wr_bank][h] = wr_data;
       written_ever[s][wr_bank][h][wr_ctx] = 1'b1;
       writes_taken++;
+      if (s == STORE_QH) begin
+        qh_taken_at = cycle;
+      end
     end
 
     for (int c = 0; c < NUM_CTX; c++) begin
@@ -544,8 +554,13 @@ module tb_chst;
     end else if (job_busy) begin
       if (wr_valid && wr_ready) begin
         void'(job_items.pop_front());
+        // A Q^H write lands up to three cycles after it is taken, and done
+        // must not come before that
         if (job_items.size() == 0) begin
           job_done_at = cycle + 1 + pick(0, 3);
+          if (job_done_at < qh_taken_at + 3) begin
+            job_done_at = qh_taken_at + 3;
+          end
         end
       end
       if (job_items.size() == 0 && job_done_at >= 0 && cycle + 1 >= job_done_at) begin
@@ -611,6 +626,7 @@ module tb_chst;
     errors = 0;
     last_issue = -100;
     job_busy = 1'b0;
+    qh_taken_at = -100;
     wait_until = 0;
     qh_second = 1'b0;
     qh_held_valid = 1'b0;
@@ -652,9 +668,10 @@ module tb_chst;
              blocks, flushes, writes_taken, reads_checked, holds_checked);
     $display("chst: held for release %0d, held for a read %0d, DRAINING to LOADING %0d, %s %0d",
              held_release, held_read, drain_to_load, "DRAINING to FREE", drained_free);
+    $display("chst: %0d Q^H writes waited in the store for a read", qh_write_waits);
     if (errors == 0 && blocks > 100 && flushes > 0 && held_release > 0 && held_read > 0 &&
         drain_to_load > 0 && drained_free > 0 && reads_checked > 1000 &&
-        holds_checked > 1000) begin
+        holds_checked > 1000 && qh_write_waits > 0) begin
       $display("PASS");
       $finish;
     end else begin

@@ -153,7 +153,7 @@ vector completions), the test says so in its output.
 | proofs at small sizes | every proof decided | 18 proofs, all unbounded (PDR or k-induction), see `doc/formal.rst` | `formal` |
 | deliberate one-line RTL faults of `dv/mutants/mutants.tsv` | 30 rows, each killed or shown equivalent, at most two waived | 30 rows: 26 killed (9 by an RTL assertion, 17 by a testbench check), M24 and M28 equivalent, M18 and M30 waived | `mutants` |
 | synthesis of the full build, every unit alone, slow corner, 400 MHz (see Implementation) | no negative setup slack, and every connection between units, chained through any feedthrough, fits the period | worst unit +467.2 ps (`jmd_sqrd`), 147 connections of which 31 chained through a feedthrough, none failing, worst +810.6 ps. One run on 740bb2c | `synth` |
-| layout of the reduced build part by part, 400 MHz, WC and BC (see Implementation) | every part: every net routed, no DRC, no negative setup or hold slack | fails: 34 of 37 parts laid out and passing, worst WC setup +339.5 ps (`jmd_bmrg`) and worst hold +1.5 ps (`jmd_lvl_cancel`, BC). `jmd_chst_qh_store` (-3.3 ps WC, -14.4 ps BC) and `jmd_jobq` (-5.8 ps BC) miss hold, and `jmd_egress_store` is not laid out on this tree (see known issues) | `pnr` |
+| layout of the reduced build part by part, 400 MHz, WC and BC (see Implementation) | every part: every net routed, no DRC, no negative setup or hold slack | fails: 34 of 37 parts laid out and passing, worst WC setup +339.5 ps (`jmd_bmrg`) and worst hold +1.5 ps (`jmd_lvl_cancel`, BC). `jmd_jobq` misses hold (-5.8 ps BC), `jmd_chst_qh_store` missed hold on 740bb2c (-3.3 ps WC, -14.4 ps BC) and is not laid out with its registered write port, and `jmd_egress_store` is not laid out on this tree (see known issues) | `pnr` |
 | whole-netlist timing of the stitched reduced netlist, setup at WC and hold at BC, ideal clock, a wire margin from the port wires of the part layouts (see Implementation) | no negative setup or hold slack | fails: with a margin of 689.1 ps (the largest port wires of five layouts plus 100 ps between parts) setup is -97.6 ps, and -265.3 ps with the charge for a part crossed unseen, on level stage 3 (`jmd_lvl_enumerate` into `jmd_lvl_metric`, +591.5 ps without the margin). Hold passes the budget rule: 512 crossing hold failures (-2.0 ps before hold buffers, `jmd_sqrd_job` into `jmd_chst_qh_store` macros) all launch at 48.0 ps or later against the 30 ps budget | `sta-reduced` |
 | gate level, reduced netlist synthesized by units and stitched (see Implementation) | one top-level test passes, control outputs known from X | the stitched netlist leaves reset with its 13 control outputs known over 2,219 cycles from X (`gate-reset-top`), and so do the four units that drive them, alone (`gate-reset`). The smoke test passes on the netlist in 702 cycles, as on the RTL (`gate-smoke`). All from one `make synth-reduced` on 740bb2c | `gate-reset`, `gate-smoke`, `gate-reset-top` |
 
@@ -232,22 +232,22 @@ feature, with its reason.
   is pessimistic for this path, but no run shows its real wires. A register
   on the `rd2` input of `jmd_lvl_metric` would fix it at the cost of a cycle
   in every level stage, and is not in this tree.
-- `make pnr` does not pass, so there is no release tag. 34 of the 37
-  parts are laid out and pass (see Implementation). `jmd_chst_qh_store`
-  misses hold by 3.3 ps at WC and 14.4 ps at BC on the paths from its
-  write-data ports into the data pins of its macros, whose clock pins sit
-  40 to 65 ps late in the part's clock tree. A second run with a 20 ps hold
-  repair margin stopped at the resizer's buffer limit. A register on the
-  write port inside the part would fix it at the cost of a cycle of write
-  latency. `jmd_egress_store` needs about 13 GB in detailed routing. Its
-  first run was stopped by the memory limit, and its second reached the
-  first optimization pass of detailed routing with 7,525 violations left
-  after the initial pass and was stopped 2 h 24 min into its run so that three
-  other parts could finish in the time left. `jmd_jobq` misses hold by
-  5.8 ps at BC from its channel-buffer read address register into the
-  macro, whose read clock arrives 18 ps late. It passed with +0.7 ps of BC hold on an
-  earlier commit before the quiesce fixes, and its first run on this tree's
-  RTL did not finish.
+- `make pnr` does not pass, so there is no release tag. 34 of the 37 parts are
+  laid out and pass (see Implementation). `jmd_chst_qh_store` missed hold on
+  740bb2c by 3.3 ps at WC and 14.4 ps at BC on the paths from its write-data
+  ports into the data pins of its macros, whose clock pins sit 40 to 65 ps
+  late in the part's clock tree. A second run with a 20 ps hold repair margin
+  stopped at the resizer's buffer limit. The part now registers its write
+  port, so these paths start at flip-flops of the macros' own clock tree, and
+  it has not been laid out again (`pnr-jmd_chst_qh_store`). `jmd_egress_store`
+  needs about 13 GB in detailed routing. Its first run was stopped by the
+  memory limit, and its second reached the first optimization pass of detailed
+  routing with 7,525 violations left after the initial pass and was stopped
+  2 h 24 min into its run so that three other parts could finish in the time
+  left. `jmd_jobq` misses hold by 5.8 ps at BC from its channel-buffer read
+  address register into the macro, whose read clock arrives 18 ps late. It
+  passed with +0.7 ps of BC hold on an earlier commit before the quiesce
+  fixes, and its first run on this tree's RTL did not finish.
 - `AXI_LIMIT` values of 4 to 8 never hold a read back. A context reads its
   next descriptor only after its channel block has arrived, so no more than
   three of its reads were ever counted at once (`test-top-limit_deep`), and
