@@ -121,7 +121,7 @@ each part.
 +-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
 | ``jmd_chst_control``    | jmd_chst           | 1         | 2,391             | +1719.7 ps        | ``synth-reduced-jmd_chst_control``    |
 +-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
-| ``jmd_chst_qh_store``   | jmd_chst           | 1         | 1,665 (2 macros)  | +2052.1 ps        | ``synth-reduced-jmd_chst_qh_store``   |
+| ``jmd_chst_qh_store``   | jmd_chst           | 1         | 3,331 (2 macros)  | +2052.1 ps        | ``synth-reduced-jmd_chst_qh_store``   |
 +-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
 | ``jmd_chst_row_lower``  | jmd_chst           | 1         | 14,257            | +1958.2 ps        | ``synth-reduced-jmd_chst_row_lower``  |
 +-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
@@ -193,7 +193,10 @@ stage counted once, come to 422,240 cells. Level stages 0 to 6 add 411,193
 (42,560, 56,220, 59,053, 59,592, 63,002, 64,904 and 65,862 cells), which
 gives 833,433 cells against the 811,413 of the whole reduced build in
 ``make synth-reduced``. Nothing of the reduced build is outside a part. The
-glue of ``jmd_top`` is one flip-flop and one gate.
+glue of ``jmd_top`` is one flip-flop and one gate. These sums were taken
+before the write register of ``jmd_chst_qh_store``, which adds 1,666 cells
+to that part (1,665 before, 3,331 now). Of its 1,030 flip-flops, the write
+register holds 517 (valid bit, 4 address bits and 512 data bits).
 
 The reduced-build runs of the units list their feedthroughs too. ``jmd_csr``
 has four (``i_evt_drain_done`` and ``i_evt_reset_done`` to
