@@ -118,7 +118,7 @@ each part.
 +-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
 | ``jmd_chst_control``    | jmd_chst           | 1         | 2,391             | +1719.7 ps        | ``synth-reduced-jmd_chst_control``    |
 +-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
-| ``jmd_chst_qh_store``   | jmd_chst           | 1         | 1,665 (2 macros)  | +2052.1 ps        | ``synth-reduced-jmd_chst_qh_store``   |
+| ``jmd_chst_qh_store``   | jmd_chst           | 1         | 3,331 (2 macros)  | +2052.1 ps        | ``synth-reduced-jmd_chst_qh_store``   |
 +-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
 | ``jmd_chst_row_lower``  | jmd_chst           | 1         | 14,257            | +1958.2 ps        | ``synth-reduced-jmd_chst_row_lower``  |
 +-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
@@ -190,7 +190,10 @@ stage counted once, come to 422,240 cells. Level stages 0 to 6 add 411,193
 (42,560, 56,220, 59,053, 59,592, 63,002, 64,904 and 65,862 cells), which
 gives 833,433 cells against the 811,413 of the whole reduced build in
 ``make synth-reduced``. Nothing of the reduced build is outside a part. The
-glue of ``jmd_top`` is one flip-flop and one gate.
+glue of ``jmd_top`` is one flip-flop and one gate. These sums were taken
+before the write register of ``jmd_chst_qh_store``, which adds 1,666 cells
+to that part (1,665 before, 3,331 now). Of its 1,030 flip-flops, the write
+register holds 517 (valid bit, 4 address bits and 512 data bits).
 
 The reduced-build runs of the units list their feedthroughs too. ``jmd_csr``
 has four (``i_evt_drain_done`` and ``i_evt_reset_done`` to
@@ -344,7 +347,8 @@ cell counts here are those of the placed design.
 
 Every run but ``jmd_chst_qh_store`` and ``jmd_jobq`` passes. The flow runs with its stock
 runtime settings. The parts from 740bb2c were laid out on that commit, the
-release candidate, whose RTL and flow files are those of this tree. The
+release candidate, whose RTL and flow files are those of this tree except
+for the write register of ``jmd_chst_qh_store`` (see below). The
 other rows come from earlier commits whose flow inputs for that part are
 the same. ``git diff`` from each of them to this tree touches none of the
 RTL files the part reads, ``syn/flow.sh`` in its layout mode or
@@ -366,9 +370,11 @@ clock tree than the launch clock that the SDC gives the ports. Hold is
 repaired after clock tree synthesis and after global routing (695 hold buffers), and detailed routing
 then leaves these paths short. A second run that repaired hold with a 20 ps
 margin stopped in clock tree synthesis at the resizer's limit on buffers
-(718 hold buffers). A register on the write port inside the part would make
-these paths short ones between flip-flop and macro of the same clock tree,
-at the cost of a cycle of write latency, and is not in this tree.
+(718 hold buffers). This tree registers the write port inside the part, so
+these paths now run from flip-flops of the macros' own clock tree (see
+jmd_chst in ``units.rst``). The layout in the table above is from 740bb2c,
+before that change, and the part has not been laid out since. The stitched
+netlist in Timing between parts is also from before it.
 
 ``jmd_jobq`` misses hold by 5.8 ps at BC on the read address of its
 channel buffer (``hbuf_raddr_r`` into the ``fakeregfile_64x64`` macro),
