@@ -357,6 +357,7 @@ Findings
        ``jmd_lvl_metric`` asserts that ``rd2`` arrives a cycle ahead of the
        row. ``make sta-reduced`` and the layouts of both parts are given in
        the implementation document.
+   * - 37
      - The layout of ``jmd_chst_qh_store`` on 740bb2c missed hold by 3.3 ps
        at WC and 14.4 ps at BC from its write-data ports into the data pins
        of its ``fakeram7_64x256`` macros, whose clock pins sit 40 to 65 ps
