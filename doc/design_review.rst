@@ -342,3 +342,22 @@ Findings
        one LLR abort and one credit clear, and pass at seeds 1 to 3.
        ``test-ctx`` checks the shown epoch after every RESET and the held
        last cycle.
+   * - 36
+     - Two descriptor reads in flight at a ``DRAIN``, a good one and behind
+       it one with a reserved bit set. When the bad one returned first, the
+       drain ended with ``DRAIN_DONE`` as soon as the good one had been
+       checked, and the bad one was never checked. In ring order the context
+       faulted with ``DESC_ERR``, but only after the drain had sent its
+       sample-credit clear and LLR abort. The drain waited for the reads to
+       end, not for their descriptors to be retired.
+     - serious
+     - ``jmd_jobq_ctx`` keeps a registered flag, set while the context is
+       DRAINING and a descriptor slot is being read or holds a descriptor
+       not yet retired, and ``jmd_jobq`` adds it to the context's busy flag,
+       which the drain waits on. A bad descriptor is never retired, so it
+       holds the drain until its fault moves the context to FAULTED. The
+       assertion ``a_drain_flush_checked`` forbids a drain's flush while
+       such a slot remains.
+     - ``test-top-rules_drain`` and ``test-top-reduced-rules_drain`` pass at
+       seeds 1 to 3, with the fault in both orders and no abort before it in
+       ring order.

@@ -227,7 +227,7 @@ jmd_jobq
    input  ctx_state_e            i_ctx_state [NUM_CTX],
    input  logic [EPOCH_W-1:0]    i_ctx_epoch [NUM_CTX],
    input  logic [NUM_CTX-1:0]    i_ctx_flush,
-   output logic [NUM_CTX-1:0]    o_ctx_busy,       // reads outstanding or a job held
+   output logic [NUM_CTX-1:0]    o_ctx_busy,       // reads outstanding, a job held or a descriptor unchecked
    output logic                  o_fault,
    output logic [CTX_W-1:0]      o_fault_ctx,
    output logic [3:0]            o_fault_cause
@@ -247,6 +247,15 @@ below), and the buffer is refilled with the next block after
 bytes, so the noise variance is in bits 31:0 of beat 0. ``o_ring_cons`` keeps
 its value through the flush and is cleared at the end of the first cycle in
 which the context is DISABLED.
+
+While the context is DRAINING, ``o_ctx_busy`` also stays high as long as a
+descriptor read before the drain is in flight or has arrived and not been
+retired. The flag is a register, so it follows the slots a cycle late and
+rises in the second DRAINING cycle. ``jmd_ctx`` first looks at the busy
+flags in the fifth DRAINING cycle, so it never misses it. This keeps the
+drain from sending its flush ahead of a ``DESC_ERR``. A bad descriptor is
+never retired, so it holds the flag until the fault has moved the context to
+FAULTED. A reset does not wait for it.
 
 The read master ``jmd_axi_rd`` takes a context's read only while the
 context's count of reads is below ``i_axi_limit`` of the same cycle. A read

@@ -111,6 +111,7 @@ module jmd_jobq
   // Jobs and faults
   logic    [    NUM_CTX-1:0] job_full;
   logic    [    NUM_CTX-1:0] ctx_hold;
+  logic    [    NUM_CTX-1:0] desc_unchecked;
   logic    [    FAULT_W-1:0] fault_set       [NUM_CTX];
   logic    [    FAULT_W-1:0] fault_pending_r [NUM_CTX];
   logic                      fault_any;
@@ -220,6 +221,7 @@ module jmd_jobq
         .i_job_grant        (i_qr_grant && i_qr_grant_ctx == CTX_W'(c)),
         .i_hbuf_free        (i_hbuf_free && i_hbuf_free_ctx == CTX_W'(c)),
         .o_hold             (ctx_hold[c]),
+        .o_desc_unchecked   (desc_unchecked[c]),
         .o_fault_set        (fault_set[c])
     );
 
@@ -227,7 +229,8 @@ module jmd_jobq
     logic unused_ring_base_low;
 
     assign unused_ring_base_low = ^i_ring_base[c][3:0];
-    assign o_ctx_busy[c] = ctx_reads[c] || ctx_hold[c] || (beat_valid && beat_ctx == CTX_W'(c));
+    assign o_ctx_busy[c] = ctx_reads[c] || ctx_hold[c] || desc_unchecked[c] ||
+        (beat_valid && beat_ctx == CTX_W'(c));
   end
 
   // Channel buffer

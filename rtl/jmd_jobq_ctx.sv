@@ -57,6 +57,7 @@ module jmd_jobq_ctx
     input  logic                         i_job_grant,
     input  logic                         i_hbuf_free,
     output logic                         o_hold,
+    output logic                         o_desc_unchecked,
     output logic       [    FAULT_W-1:0] o_fault_set
 );
 
@@ -125,6 +126,8 @@ module jmd_jobq_ctx
   logic                    retire_good;
   logic                    retire_bad;
   mode_t                   bound_mode;
+  logic                    unchecked;
+  logic                    unchecked_r;
 
   // Channel buffer
   logic  [    STATE_W-1:0] buf_state_r;
@@ -233,6 +236,29 @@ module jmd_jobq_ctx
 
   assign o_ring_cons = cons_r;
   assign o_cfg_apply = apply_r;
+
+  // Unchecked descriptors
+  // While DRAINING the context stays busy until every descriptor read before
+  // the drain is retired. A bad one is never retired, so it holds the drain
+  // until its fault takes the context out of DRAINING.
+  always_comb begin
+    unchecked = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (slot_state_r[s] == SLOT_READING || slot_state_r[s] == SLOT_ARRIVED) begin
+        unchecked = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      unchecked_r <= 1'b0;
+    end else begin
+      unchecked_r <= unchecked && i_state == CTX_DRAINING;
+    end
+  end
+
+  assign o_desc_unchecked = unchecked_r;
 
   // Channel buffer
   assign fill_start = buf_state_r == BUF_FREE && slot_state_r[head_r] == SLOT_BOUND && reading;
@@ -463,6 +489,9 @@ module jmd_jobq_ctx
   a_head_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       buf_state_r inside {BUF_FILL, BUF_FULL} |-> slot_state_r[head_r] == SLOT_BOUND);
+  a_drain_flush_checked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_flush && i_state == CTX_DRAINING |-> !unchecked);
 `endif
 
 endmodule
