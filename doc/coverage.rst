@@ -371,11 +371,14 @@ credit or split by a reset or drain, and statistics in DRAINING and FAULTED
 (``rules_drops``), descriptors in flight at a drain, the read-ahead of two
 and a reset that meets the end of a drain (``rules_drain``), and a reset in
 the cycle of a fault and the work a reset discards (``rules_reset``). They
-were run at seeds 1 to 3 on both builds. ``rules_drops`` and ``rules_drain``
-fail and are listed as known issues in the README. The wrap of the
-statistics counters is not tested, because 2^32 events take too long to
-simulate. The passing ones are in the coverage figures above, which they did
-not change, and the two failing ones are not merged.
+were run at seeds 1 to 3 on both builds. ``rules_drops`` fails and is listed
+as a known issue in the README. ``rules_drain`` failed in those runs and
+passes at seeds 1 to 3 on both builds since the drain waits for the
+descriptors read before it to be checked, but it has not been through
+``make coverage`` since. The wrap of the statistics counters is not tested,
+because 2^32 events take too long to simulate. The other passing ones are in
+the coverage figures above, which they did not change, and ``rules_drops``
+and ``rules_drain`` are not merged.
 
 Every run of the harness also checks, whatever the test, that every LLR matches
 the model, that ``TKEEP``, ``TLAST`` and ``TID`` are right, that no block is
@@ -416,8 +419,8 @@ eight trackers in use                           ``rel_axi_limit``, ``mem_adversa
 ``AXI_LIMIT``, lowered with reads in flight     ``multi``, ``rel_axi_limit``, ``mem_limit``  yes
 ``AXI_LIMIT`` to the cycle, a read counting     ``mem_limit``, ``limit_deep``                yes
 until the cycle after its ``RLAST`` beat
-``AXI_LIMIT`` of 4 to 8 reached by one          none                                         no, no context reaches more than
-context                                                                                      three reads (``limit_deep``)
+at most three reads of one context counted at   ``limit_deep``                               no, the most counted per limit is
+once, so ``AXI_LIMIT`` 4 to 8 holds none back                                                printed
 ``CTRL.QUIESCE``, ``STATUS.QUIESCED``           ``rel_quiesce``, ``global_reset``,           yes
                                                 ``ctl_quiesce``
 AXI error faults its own context only           ``axi_error``, ``ports_axi_resp``,           yes
@@ -488,6 +491,9 @@ context states, enable, drain, reset            ``ctx_reset``, ``drain``, ``rel_
                                                 ``ctl_stop``
 no descriptor read while DRAINING, drain        ``rel_drain``                                yes
 waits for LLR credits, RESET while DRAINING
+descriptors read before a DRAIN checked in      ``rules_drain``                              yes, but a clear and abort before the
+ring order, a bad one faults the context                                                     fault in ring order only by the
+before the drain's clear and abort                                                           assertion ``a_drain_flush_checked``
 commands that do not apply are ignored          ``rel_regs``, ``rel_ring_err``,              yes
                                                 ``corner_reset_access``, ``ctl_stop``
 epoch                                           ``ctx_reset``, ``rel_regs`` (wraps),         yes

@@ -186,6 +186,14 @@ A limit lowered below the reads in flight stops the context's new reads, the
 reads in flight complete normally, and the context's next read is taken once
 its count has fallen below the new limit.
 
+One context never has more than three reads counted at once. It fetches one
+channel block at a time, which is one read or two where the block crosses a
+4 KB boundary. The descriptor of that block is one of the two whose QR job has
+not started (see `Descriptor ring`_), so at most one more descriptor read can
+be outstanding beside it, and without a channel block in flight at most two
+descriptor reads are. An ``AXI_LIMIT`` of 4 to 8 therefore never holds a read
+back.
+
 An SLVERR or DECERR on any beat of a read faults the read's context
 (``FAULT.AXI_ERR``), and no other context is affected. The rest of that burst
 is accepted and discarded. If the error beat is accepted in cycle t, the
@@ -224,7 +232,10 @@ while the context is DRAINING. Descriptors read before a ``DRAIN`` are still
 checked in ring order while DRAINING, although their blocks are not
 processed. ``RING_CONS`` moves past them, a pending configuration bound to
 one of them comes into force, and a bad one faults the context with
-``FAULT.DESC_ERR``. A producer index more than
+``FAULT.DESC_ERR``. The drain does not complete until they have all been
+checked, in whatever order their reads return, so a bad one faults the
+context without a sample-credit clear, an LLR abort or ``EVENT.DRAIN_DONE``
+from the drain. A producer index more than
 ``2^RING_SIZE`` ahead of ``RING_CONS`` faults it with ``FAULT.RING_ERR``.
 Such an index written while the context is DISABLED faults it just after
 ``ENABLE``, before any descriptor is read.
@@ -479,8 +490,9 @@ state   meaning
 
 ``ENABLE`` moves DISABLED to RUNNING and grants the sample reserve. ``DRAIN``
 moves RUNNING to DRAINING. The drain completes when every block whose QR was
-started has left the LLR stream and no AXI read of the context is
-outstanding. ``RESET`` moves any state to RESETTING and
+started has left the LLR stream, no AXI read of the context is outstanding
+and every descriptor read before the ``DRAIN`` has been checked.
+``RESET`` moves any state to RESETTING and
 increments the epoch, so work in flight is discarded. A ``RESET`` while
 RESETTING increments the epoch again but does not restart the reset, and one
 written in the reset's last RESETTING cycle keeps the context RESETTING for

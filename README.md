@@ -178,24 +178,17 @@ feature, with its reason.
   specification had been silent, and the design ends a block only at the
   `TLAST` of a stored vector. Whether the rule or the design changes is
   not decided.
-- `test-top-rules_drain` and `test-top-reduced-rules_drain` fail at seeds 1
-  to 3. Two descriptor reads are in flight when `DRAIN` is written, a good
-  one and behind it one with a reserved bit set. When the bad one returns
-  first, it never faults the context with `DESC_ERR`, and the drain ends with
-  `DRAIN_DONE` once the good one has returned and been checked (its pending
-  configuration comes into force). When they return in ring order the
-  context faults with `DESC_ERR`, but only after the drain has sent its
-  sample-credit clear and LLR abort. The specification does not order the
-  two, so the test allows it. The rule that descriptors read before a
-  `DRAIN` are still checked was added where the specification had been
-  silent, and in the out-of-order case the drain completes before the
-  design checks the second descriptor. Whether the rule or the design changes is not
-  decided.
 - `rules_reset` accepts a `STAT_VEC` one above the value read together with
   the `RESET` write, because the specification does not give the cycle in
   which a vector completes. Every run shows exactly one more, whatever the
   phase of the write against the vector slots, so that vector may be one the
   reset discards.
+- In its ring-order case `rules_drain` still allows one sample-credit clear
+  and one LLR abort before the `DESC_ERR`, as it did while the specification
+  left that order open. Its runs at seeds 1 to 3 on both builds sent none,
+  and a drain's flush while a descriptor is unchecked fires the assertion
+  `a_drain_flush_checked` in `jmd_jobq_ctx`, but the test itself would not
+  report one.
 
 - Fairness is read as 3 percentage points of the weight's share. With block
   lengths that are not multiples of 16 the worst window is 0.66 points off,
@@ -248,10 +241,6 @@ feature, with its reason.
   macro, whose read clock arrives 18 ps late. It passed with +0.7 ps of BC hold on an
   earlier commit before the quiesce fixes, and its first run on this tree's
   RTL did not finish.
-- `AXI_LIMIT` values of 4 to 8 never hold a read back. A context reads its
-  next descriptor only after its channel block has arrived, so no more than
-  three of its reads were ever counted at once (`test-top-limit_deep`), and
-  the specification does not state that maximum.
 - Parts synthesized alone add up to about 3% more cells than the reduced
   build (833,433 with every level stage against 811,413), because no logic
   is shared or removed across a part's ports.
