@@ -47,12 +47,14 @@ JMD_UTILIZATION_jmd_sqrd_result = 15
 JMD_UTILIZATION_jmd_sqrd_matrix = 25
 JMD_UTILIZATION_jmd_sqrd_job = 20
 # jmd_egress_store routes 256-bit write and read buses to four macros and
-# its output pick across them, and at 40% its detailed routing was left with
-# thousands of violations, so it gets a larger die.
-JMD_UTILIZATION_jmd_egress_store = 25
+# its output pick across them. At 40% its detailed routing was left with
+# thousands of violations, so it gets a larger die and a fixed macro
+# placement (syn/macros_egress_store.tcl).
+JMD_UTILIZATION_jmd_egress_store = 30
 export CORE_UTILIZATION ?= $(or $(JMD_UTILIZATION_$(JMD_DESIGN)),40)
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACEMENT_TCL = $(if $(filter jmd_egress_store,$(JMD_DESIGN)),$(JMD_SYN_DIR)/macros_egress_store.tcl)
 
 # Timing repair
 # In jmd_jobq the channel buffer's read address register drives a
