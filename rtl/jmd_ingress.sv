@@ -4,8 +4,9 @@
 // one-port sample RAM, which we write on even cycles and read on odd cycles.
 // Groups close at 16 vectors or at the block end, and each closed group leaves
 // its descriptor at the word of its first vector, so the head group of every
-// context can be fetched into a register after each take. Pages return to the
-// pool once every vector in them has been read.
+// context can be fetched into a register after each take. A full group joins
+// the queue only when the context's next vector shows where its block ends.
+// Pages return to the pool once every vector in them has been read.
 module jmd_ingress
   import jmd_pkg::*;
 (
@@ -102,6 +103,9 @@ module jmd_ingress
   logic      [          GRP_LEN_W-1:0] open_count_r    [     NUM_CTX];
   logic      [             ADDR_W-1:0] open_start_r    [     NUM_CTX];
   logic      [           GROUPS_W-1:0] closed_r        [     NUM_CTX];
+  logic      [            NUM_CTX-1:0] empty_r;
+  logic      [           GROUPS_W-1:0] ahead_r         [     NUM_CTX];
+  logic      [            NUM_CTX-1:0] empty_head;
 
   // Head groups
   logic      [            NUM_CTX-1:0] head_valid_r;
@@ -114,11 +118,15 @@ module jmd_ingress
   logic      [             PAGE_W-1:0] store_page;
   logic      [           OFFSET_W-1:0] store_offset;
   logic      [             ADDR_W-1:0] store_addr;
+  logic                                full;
+  logic                                full_release;
   logic                                opening;
   logic      [          GRP_LEN_W-1:0] group_len;
   logic                                close;
   logic                                close_store;
   logic                                close_drop;
+  logic                                fill;
+  logic                                empty_block;
   logic      [             ADDR_W-1:0] close_addr;
   grp_desc_t                           close_desc;
   logic                                write_now;
@@ -279,14 +287,25 @@ module jmd_ingress
   assign store_offset = alloc ? '0 : wr_slot_r[vec_ctx][OFFSET_W-1:0];
   assign store_addr = {store_page, store_offset};
 
-  assign opening = store && open_count_r[vec_ctx] == '0;
-  assign group_len = open_count_r[vec_ctx] + GRP_LEN_W'(store);
+  // A group that fills without TLAST is written at once but stays open, because
+  // the TLAST of a dropped vector may still end the block there. The next
+  // stored vector releases it as it is, and a dropped TLAST rewrites it with
+  // blk_last set.
+  assign full = open_count_r[vec_ctx] == GRP_LEN_W'(GROUP_MAX);
+  assign full_release = store && full;
+  assign opening = store && (open_count_r[vec_ctx] == '0 || full);
+  assign group_len = (full_release ? '0 : open_count_r[vec_ctx]) + GRP_LEN_W'(store);
   assign close_store = store && (group_len == GRP_LEN_W'(GROUP_MAX) || vec_last);
   assign close_drop = vec_valid && !vec_stored && vec_last && !i_ctx_flush[vec_ctx] &&
       open_count_r[vec_ctx] != '0;
   assign close = close_store || close_drop;
+  assign fill = close_store && !vec_last;
   assign close_addr = opening ? store_addr : open_start_r[vec_ctx];
   assign close_desc = '{len: group_len, blk_last: vec_last};
+
+  // A block whose every vector was dropped can never match its descriptor
+  assign empty_block = vec_valid && !vec_stored && vec_last && !i_ctx_flush[vec_ctx] &&
+      open_count_r[vec_ctx] == '0;
 
   // A vector that completes on an odd cycle is written in the next one.
   // The receiver holds its word for two cycles, which covers the wait.
@@ -510,29 +529,38 @@ module jmd_ingress
     end
   end
 
-  // Group formation
+  // Group formation. A group counts as closed once its descriptor is written
+  // with blk_last, or when a full group is released.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      empty_r <= '0;
       for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
         open_count_r[ctx] <= '0;
         open_start_r[ctx] <= '0;
         closed_r[ctx]     <= '0;
+        ahead_r[ctx]      <= '0;
       end
     end else begin
       for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
         logic here;
-        logic desc_here;
+        logic last_here;
         logic take_here;
+        logic [GROUPS_W-1:0] closed_nxt;
         here = vec_valid && vec_ctx == CTX_W'(ctx);
-        desc_here = desc_we && desc_wctx == CTX_W'(ctx);
+        last_here = desc_we && desc_wctx == CTX_W'(ctx) && desc_wdata.blk_last;
         take_here = i_grp_take && take_ctx == CTX_W'(ctx);
+
+        // A released full group and a one-vector block behind it count together
+        closed_nxt = closed_r[ctx] + GROUPS_W'(last_here) + GROUPS_W'(here && full_release) -
+            GROUPS_W'(take_here);
 
         if (i_ctx_flush[ctx] || i_ctx_enable[ctx]) begin
           open_count_r[ctx] <= '0;
           closed_r[ctx]     <= '0;
+          empty_r[ctx]      <= 1'b0;
         end else begin
           if (here) begin
-            if (close) begin
+            if (close && !fill) begin
               open_count_r[ctx] <= '0;
             end else if (store) begin
               open_count_r[ctx] <= group_len;
@@ -541,7 +569,15 @@ module jmd_ingress
               open_start_r[ctx] <= store_addr;
             end
           end
-          closed_r[ctx] <= closed_r[ctx] + GROUPS_W'(desc_here) - GROUPS_W'(take_here);
+          closed_r[ctx] <= closed_nxt;
+
+          // Empty block, queued behind the groups closed so far
+          if (here && empty_block && !empty_r[ctx]) begin
+            empty_r[ctx] <= 1'b1;
+            ahead_r[ctx] <= closed_nxt;
+          end else if (empty_r[ctx] && take_here && ahead_r[ctx] != '0) begin
+            ahead_r[ctx] <= ahead_r[ctx] - 1'b1;
+          end
         end
       end
     end
@@ -637,8 +673,16 @@ module jmd_ingress
     end
   end
 
-  assign o_grp_valid = head_valid_r;
-  assign o_grp_desc  = head_desc_r;
+  // An empty block at the head shows as a group of length 0 with blk_last
+  // set, which the scheduler never takes and faults with LEN_ERR.
+  always_comb begin
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      empty_head[ctx] = empty_r[ctx] && ahead_r[ctx] == '0;
+      o_grp_desc[ctx] = empty_head[ctx] ? '{len: '0, blk_last: 1'b1} : head_desc_r[ctx];
+    end
+  end
+
+  assign o_grp_valid = head_valid_r | empty_head;
   assign o_ctx_busy  = credit_busy | flush_wait_r;
 
 `ifndef SYNTHESIS
@@ -684,6 +728,12 @@ module jmd_ingress
     a_pointers_in_page :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         wr_slot_r[ctx] <= PAGE_END && rd_slot_r[ctx] <= PAGE_END && grp_slot_r[ctx] <= PAGE_END);
+    a_group_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        open_count_r[ctx] <= GRP_LEN_W'(GROUP_MAX));
+    a_empty_behind :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        empty_r[ctx] |-> ahead_r[ctx] <= closed_r[ctx]);
   end
 
   a_pool_covers_shared :
@@ -713,6 +763,11 @@ module jmd_ingress
   a_fetch_resolved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       fetch |-> grp_slot_r[fetch_ctx] != PAGE_END);
+  a_only_full_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (desc_we && !desc_wdata.blk_last) |-> desc_wdata.len == GRP_LEN_W'(GROUP_MAX));
+  a_empty_not_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grp_take |-> !empty_head[take_ctx]);
   a_stat_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_stat_drop && o_stat_proto));
 `endif
