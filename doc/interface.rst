@@ -107,6 +107,15 @@ whose context completes a reset or a drain between its two beats is dropped
 and counts in that context's ``STAT_DROP``. Its credit is not given back,
 because the clear has already taken it.
 
+Stored vectors are issued in groups of up to 16 vectors of one block. A group
+closes at its 16th vector or at the end of its block. A full group that does
+not end its block is issued only once the context's next vector is stored, or
+once the ``TLAST`` of a dropped vector ends the block at that group. We hold
+it because a dropped ``TLAST`` can still make it the block's last group. A
+channelizer that pauses inside a block can therefore leave 16 of its vectors
+waiting for the next one, and the reserve always has a credit for that vector
+once the groups ahead of it have been read out.
+
 Sample credits
 ~~~~~~~~~~~~~~
 
@@ -137,6 +146,13 @@ channelizer that sends only with credit never loses a vector. The exact cycle
 of a credit message is free. At a context reset or at the end of a drain the
 block sends a clear for that context, and no further credit for it until it
 is enabled again.
+
+Credits come back by whole pages, once all 16 vectors of a page have been read
+out, so the page that is being filled keeps the credits of the vectors stored
+in it. Once every stored vector of a context has been read out, its unspent
+credit is its reserve less the vectors in that page, which is 49 to 64
+credits. For example, a context that has stored 84 vectors since its enable
+holds 60.
 
 AXI4 read master
 ----------------
@@ -252,7 +268,9 @@ The stream's block length must equal the descriptor's. A mismatch faults the
 context (``FAULT.LEN_ERR``) before any vector beyond the descriptor's length
 is issued, or when the stream's block ends short. Only stored vectors count
 toward the stream's block length, so a block that loses a vector to a drop
-ends short.
+ends short. A block whose every vector is dropped has length 0, which is a
+mismatch too. It faults the context once the groups ahead of it have been
+issued and its channel is ready.
 
 LLR stream
 ----------
@@ -436,6 +454,9 @@ are free.
 
 The statistics count in every context state, so a vector sent to a DISABLED
 context counts in its ``STAT_DROP``. A counter wraps from 2^32 - 1 to 0.
+``STAT_BLK`` counts a block from the third cycle after the one in which its
+``TLAST`` beat is accepted, so a read whose address is accepted two cycles
+after that beat or later returns it.
 Work that a reset discards is not counted, so ``STAT_VEC`` and ``STAT_QR``
 count only vectors and QR jobs of the epoch in force when they complete.
 

@@ -182,7 +182,14 @@ The following rules complete the ones in the interface specification.
   flush. A context with no shared page never holds more than its reserve.
 * A vector dropped for lack of credit or state counts one drop and nothing
   else, and its ``TUSER[0]`` is not checked. Its ``TLAST`` still ends the
-  block, so an open group of that context closes with ``blk_last`` set.
+  block. A group that fills without ``TLAST`` is written at once but not
+  counted as closed, because a dropped ``TLAST`` may yet end the block there.
+  The context's next stored vector releases it as it is, and a dropped
+  ``TLAST`` rewrites its descriptor with ``blk_last`` set, just as it closes
+  a partly filled group. A dropped ``TLAST`` with no group open marks a block
+  without stored vectors, which shows as a head group of length 0 with
+  ``blk_last`` set once the groups ahead of it have been taken. ``jmd_sched``
+  never takes it and faults the context with ``LEN_ERR``.
 * A first beat that waits for its second beat when its context is flushed
   loses its credit, and the vector counts as a drop when it completes.
 * ``o_ctx_busy[c]`` is high from the cycle after the flush until the credit
