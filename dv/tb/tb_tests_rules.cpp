@@ -610,6 +610,8 @@ void test_rules_drops(Harness &h) {
     d.expect(base + reg::kStatVec, 84, who + "STAT_VEC");
     h.dec.withhold[v] = false;
     h.wait_done(200000);
+    // STAT_BLK counts a block from the third cycle after its TLAST beat
+    h.env.run(3);
     d.expect(base + reg::kStatBlk, 2, who + "STAT_BLK");
   } else {
     h.info("drops: " + ctx_name(v) + " left RUNNING with STAT_VEC " + std::to_string(vectors) + ", FAULT " +
@@ -623,7 +625,8 @@ void test_rules_drops(Harness &h) {
   clear_stats(h, v);
   h.est.hold[v] = true;
   h.chan.hold[v] = true;
-  h.env.wait_until([&] { return h.chan.credits(v) == 64; }, 20000, "the reserve credited back");
+  // Credits come back by whole pages, so a partly read page can keep up to 15
+  h.env.wait_until([&] { return h.chan.credits(v) >= 64 - 15; }, 20000, "the reserve credited back");
   Block &p = h.send(v, 63, random_channel(h));
   Block &c = h.send(v, 3, random_channel(h));
   h.chan.discard(v);

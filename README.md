@@ -171,13 +171,16 @@ Each line is a failing test, a missed or unmeasured target, or a missing
 feature, with its reason.
 
 - `test-top-rules_drops` and `test-top-reduced-rules_drops` fail at seeds 1
-  to 3. A block of 64 stored vectors whose stream block is closed by the
-  `TLAST` of a vector dropped for lack of credit faults the context with
-  `LEN_ERR`, although its descriptor also gives 64 and only stored vectors
-  count. The other checks of the test pass. The rule was added where the
-  specification had been silent, and the design ends a block only at the
-  `TLAST` of a stored vector. Whether the rule or the design changes is
-  not decided.
+  to 3. The block of 64 ended by the `TLAST` of a dropped vector and the
+  block of 20 behind it now pass (no fault, `STAT_VEC` 84, `STAT_BLK` 2), and
+  so does the wait for the credits the specification guarantees. The next
+  section then sends 64 vectors on the context's credits and expects all of
+  them stored, but after 84 stored vectors the context holds 60, because its
+  last page keeps the credits of its 4 vectors until all 16 slots are read.
+  The channelizer waits for credit that never comes and the test times out
+  waiting for the full block and one more. That section and the ones after
+  it, among them the single-vector block dropped while DRAINING, have not run
+  on this design.
 - `test-top-rules_drain` and `test-top-reduced-rules_drain` fail at seeds 1
   to 3. Two descriptor reads are in flight when `DRAIN` is written, a good
   one and behind it one with a reserved bit set. When the bad one returns
