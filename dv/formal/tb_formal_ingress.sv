@@ -234,7 +234,8 @@ module tb_formal_ingress
   end
 
   // Takes of head groups, two cycles apart, and reads of taken vectors, four
-  // cycles apart. A flush clears what the scheduler holds of the context.
+  // cycles apart. A flush clears what the scheduler holds of the context. A
+  // head of length 0 is an empty block, which jmd_sched never takes.
   always @(posedge i_clk) begin
     logic [CTX_W-1:0] ctx;
     grp_take <= 1'b0;
@@ -261,7 +262,8 @@ module tb_formal_ingress
       end
 
       ctx = CTX_W'($urandom_range(NUM_CTX - 1));
-      if (take_gap_r >= 1 && !grp_take && grp_valid[ctx] && !ctx_flush[ctx] && $urandom_range(
+      if (take_gap_r >= 1 && !grp_take && grp_valid[ctx] && grp_desc[ctx].len != '0 &&
+          !ctx_flush[ctx] && $urandom_range(
               3
           ) == 0) begin
         grp_take     <= 1'b1;

@@ -174,6 +174,7 @@ module tb_pool_ingress
   int          drain_total;
   int          overrun_total;
   int          proto_total;
+  int          empty_total;
 
   function automatic void error(string text);
     if (errors < 20) begin
@@ -204,8 +205,9 @@ module tb_pool_ingress
     return random_range(0, 99) < percent;
   endfunction
 
-  // Group builder. A group closes at 16 vectors or at TLAST, and a dropped
-  // vector's TLAST closes the open group.
+  // Group builder. A group closes at TLAST, and a full group without it is
+  // held until the next stored vector or a dropped TLAST. A dropped TLAST
+  // with no group open leaves a group of length 0 with blk_last set.
   function automatic void close_group(int ctx, bit last);
     grp_desc_t desc;
     desc.len = GRP_LEN_W'(open_len[ctx]);
@@ -218,19 +220,24 @@ module tb_pool_ingress
   function automatic void vector_stored(int ctx, vector_t vector);
     stored_q[ctx].push_back(vector);
     stored_total++;
+    if (open_len[ctx] == GROUP_MAX) begin
+      close_group(ctx, 1'b0);
+    end
     open_len[ctx]++;
-    if (open_len[ctx] == GROUP_MAX || vector.last) begin
-      close_group(ctx, vector.last);
+    if (vector.last) begin
+      close_group(ctx, 1'b1);
     end
   endfunction
 
   function automatic void vector_dropped(int ctx, bit last);
     expect_drop[ctx]++;
-    if (last) begin
-      if (open_len[ctx] != 0) begin
-        close_group(ctx, 1'b1);
-      end
+    if (last && (open_len[ctx] != 0 || running(ctx))) begin
+      close_group(ctx, 1'b1);
     end
+  endfunction
+
+  function automatic bit empty_at_head(int ctx);
+    return groups_q[ctx].size() != 0 && groups_q[ctx][0].len == '0;
   endfunction
 
   function automatic bit running(int ctx);
@@ -419,6 +426,21 @@ module tb_pool_ingress
   // Enable, drain, reset and flush
   function automatic void control(int ctx);
     int age = cycle - phase_since[ctx];
+    bit empty_shown = running(ctx) && empty_at_head(ctx) && grp_valid[ctx];
+    bit settled = cycle - last_take > 2 && beats_for(ctx) == 0;
+
+    // An empty block faults the context in jmd_sched, and software resets it
+    if (empty_shown && settled) begin
+      if (grp_desc[ctx] != groups_q[ctx][0]) begin
+        error($sformatf("context %0d head group %p, expected an empty block", ctx, grp_desc[ctx]));
+      end
+      empty_total++;
+      phase[ctx] = PHASE_RESET;
+      phase_since[ctx] = cycle;
+      state_next[ctx] = CTX_RESETTING;
+      return;
+    end
+
     case (phase[ctx])
       PHASE_OFF: begin
         if (traffic && !ctx_busy[ctx] && !clear_due[ctx] && age > 20 && chance(
@@ -532,7 +554,8 @@ module tb_pool_ingress
 
     if (issue_ctx_q.size() < 2 && cycle - last_take >= 4 && chance(60)) begin
       for (int i = 0; i < NUM_CTX; i++) begin
-        if (grp_valid[i] && running(i) && !(overrun[i] && phase[i] == PHASE_RUN)) begin
+        bit waiting = grp_valid[i] && running(i) && !empty_at_head(i);
+        if (waiting && !(overrun[i] && phase[i] == PHASE_RUN)) begin
           candidates.push_back(i);
         end
       end
@@ -792,8 +815,9 @@ module tb_pool_ingress
             ));
     end
     $display(
-        "ingress: %0d vectors stored, %0d read, %0d flushes (%0d drains), %0d overruns, %0d protocol errors, %0d errors",
-        stored_total, read_total, flush_total, drain_total, overrun_total, proto_total, errors);
+        "ingress: %0d vectors stored, %0d read, %0d flushes (%0d drains), %0d overruns, %0d protocol errors, %0d empty blocks, %0d errors",
+        stored_total, read_total, flush_total, drain_total, overrun_total, proto_total,
+        empty_total, errors);
     o_errors = errors;
     o_done   = 1'b1;
   end
