@@ -342,3 +342,28 @@ Findings
        one LLR abort and one credit clear, and pass at seeds 1 to 3.
        ``test-ctx`` checks the shown epoch after every RESET and the held
        last cycle.
+   * - 36
+     - A block of 64 stored vectors whose ``TLAST`` came on a vector dropped
+       for lack of credit. The 64th stored vector had already closed a full
+       group without ``blk_last``, so the dropped ``TLAST`` found no group
+       to close. The next block's groups were counted against the
+       descriptor of 64 and the context faulted with ``LEN_ERR``.
+     - serious
+     - ``jmd_ingress`` writes a group that fills without ``TLAST`` at once
+       but holds it until the context's next vector. The next stored vector
+       releases it as it is, and a dropped ``TLAST`` rewrites its descriptor
+       with ``blk_last`` set. A block whose every vector is dropped shows as
+       a head group of length 0 with ``blk_last``, which ``jmd_sched``
+       faults with ``LEN_ERR``.
+     - ``test-top-rules_drops`` and ``test-top-reduced-rules_drops`` now
+       pass the block of 64 and the block of 20 behind it at seeds 1 to 3
+       (no fault, ``STAT_VEC`` 84, ``STAT_BLK`` 2), and then fail in their
+       next section, which expects the whole reserve of 64 credits back
+       (see the README's known issues). ``test-pool`` holds full groups and
+       resets a context at an empty block in its model, and passes at seeds
+       1 to 3 with one empty block at seed 1. ``make formal-sva``,
+       ``make formal-ingress-rules`` and ``make formal-ingress-chain`` pass.
+       The top-level tests of drops, credits, sample ports, protocol errors,
+       rates, latency, isolation and resets, 65 targets over both builds
+       with the smoke tests, pass at seed 1 with the README's rate and
+       latency figures unchanged. No top-level test has run an empty block.
