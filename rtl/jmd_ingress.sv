@@ -105,7 +105,7 @@ module jmd_ingress
   logic      [           GROUPS_W-1:0] closed_r        [     NUM_CTX];
   logic      [            NUM_CTX-1:0] empty_r;
   logic      [           GROUPS_W-1:0] ahead_r         [     NUM_CTX];
-  logic      [            NUM_CTX-1:0] empty_head;
+  logic      [            NUM_CTX-1:0] empty_head_r;
 
   // Head groups
   logic      [            NUM_CTX-1:0] head_valid_r;
@@ -533,7 +533,8 @@ module jmd_ingress
   // with blk_last, or when a full group is released.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      empty_r <= '0;
+      empty_r      <= '0;
+      empty_head_r <= '0;
       for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
         open_count_r[ctx] <= '0;
         open_start_r[ctx] <= '0;
@@ -546,6 +547,8 @@ module jmd_ingress
         logic last_here;
         logic take_here;
         logic [GROUPS_W-1:0] closed_nxt;
+        logic empty_nxt;
+        logic [GROUPS_W-1:0] ahead_nxt;
         here = vec_valid && vec_ctx == CTX_W'(ctx);
         last_here = desc_we && desc_wctx == CTX_W'(ctx) && desc_wdata.blk_last;
         take_here = i_grp_take && take_ctx == CTX_W'(ctx);
@@ -554,10 +557,21 @@ module jmd_ingress
         closed_nxt = closed_r[ctx] + GROUPS_W'(last_here) + GROUPS_W'(here && full_release) -
             GROUPS_W'(take_here);
 
+        // Empty block, queued behind the groups closed so far
+        empty_nxt = empty_r[ctx];
+        ahead_nxt = ahead_r[ctx];
+        if (here && empty_block && !empty_r[ctx]) begin
+          empty_nxt = 1'b1;
+          ahead_nxt = closed_nxt;
+        end else if (empty_r[ctx] && take_here && ahead_r[ctx] != '0) begin
+          ahead_nxt = ahead_r[ctx] - 1'b1;
+        end
+
         if (i_ctx_flush[ctx] || i_ctx_enable[ctx]) begin
           open_count_r[ctx] <= '0;
           closed_r[ctx]     <= '0;
           empty_r[ctx]      <= 1'b0;
+          empty_head_r[ctx] <= 1'b0;
         end else begin
           if (here) begin
             if (close && !fill) begin
@@ -569,15 +583,10 @@ module jmd_ingress
               open_start_r[ctx] <= store_addr;
             end
           end
-          closed_r[ctx] <= closed_nxt;
-
-          // Empty block, queued behind the groups closed so far
-          if (here && empty_block && !empty_r[ctx]) begin
-            empty_r[ctx] <= 1'b1;
-            ahead_r[ctx] <= closed_nxt;
-          end else if (empty_r[ctx] && take_here && ahead_r[ctx] != '0) begin
-            ahead_r[ctx] <= ahead_r[ctx] - 1'b1;
-          end
+          closed_r[ctx]     <= closed_nxt;
+          empty_r[ctx]      <= empty_nxt;
+          ahead_r[ctx]      <= ahead_nxt;
+          empty_head_r[ctx] <= empty_nxt && ahead_nxt == '0;
         end
       end
     end
@@ -677,12 +686,11 @@ module jmd_ingress
   // set, which the scheduler never takes and faults with LEN_ERR.
   always_comb begin
     for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-      empty_head[ctx] = empty_r[ctx] && ahead_r[ctx] == '0;
-      o_grp_desc[ctx] = empty_head[ctx] ? '{len: '0, blk_last: 1'b1} : head_desc_r[ctx];
+      o_grp_desc[ctx] = empty_head_r[ctx] ? '{len: '0, blk_last: 1'b1} : head_desc_r[ctx];
     end
   end
 
-  assign o_grp_valid = head_valid_r | empty_head;
+  assign o_grp_valid = head_valid_r | empty_head_r;
   assign o_ctx_busy  = credit_busy | flush_wait_r;
 
 `ifndef SYNTHESIS
@@ -767,7 +775,7 @@ module jmd_ingress
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (desc_we && !desc_wdata.blk_last) |-> desc_wdata.len == GRP_LEN_W'(GROUP_MAX));
   a_empty_not_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grp_take |-> !empty_head[take_ctx]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grp_take |-> !empty_head_r[take_ctx]);
   a_stat_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_stat_drop && o_stat_proto));
 `endif
