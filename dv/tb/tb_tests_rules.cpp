@@ -621,12 +621,17 @@ void test_rules_drops(Harness &h) {
     h.enable(v);
   }
 
+  // Credits come back by whole pages, so an idle context can hold up to 15
+  // fewer than its reserve. A reset gives the next section the whole reserve.
+  h.env.wait_until([&] { return h.chan.credits(v) >= 64 - 15; }, 20000, "the reserve but one page credited back");
+  h.reset_ctx(v, true);
+  h.enable(v);
+  h.env.wait_until([&] { return h.chan.credits(v) == 64; }, 5000, "the reserve");
+
   // A block of 3 whose middle vector is dropped ends short
   clear_stats(h, v);
   h.est.hold[v] = true;
   h.chan.hold[v] = true;
-  // Credits come back by whole pages, so a partly read page can keep up to 15
-  h.env.wait_until([&] { return h.chan.credits(v) >= 64 - 15; }, 20000, "the reserve credited back");
   Block &p = h.send(v, 63, random_channel(h));
   Block &c = h.send(v, 3, random_channel(h));
   h.chan.discard(v);
