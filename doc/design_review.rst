@@ -403,3 +403,28 @@ Findings
      - ``test-top-rules_drain`` and ``test-top-reduced-rules_drain`` pass at
        seeds 1 to 3, with the fault in both orders and no abort before it in
        ring order.
+   * - 39
+     - A block of 64 stored vectors whose ``TLAST`` came on a vector dropped
+       for lack of credit. The 64th stored vector had already closed a full
+       group without ``blk_last``, so the dropped ``TLAST`` found no group
+       to close. The next block's groups were counted against the
+       descriptor of 64 and the context faulted with ``LEN_ERR``.
+     - serious
+     - ``jmd_ingress`` writes a group that fills without ``TLAST`` at once
+       but holds it until the context's next vector. The next stored vector
+       releases it as it is, and a dropped ``TLAST`` rewrites its descriptor
+       with ``blk_last`` set. A block whose every vector is dropped shows as
+       a head group of length 0 with ``blk_last``, which ``jmd_sched``
+       faults with ``LEN_ERR``. The group outputs leave flip-flops.
+     - ``test-top-rules_drops`` and ``test-top-reduced-rules_drops`` pass
+       at seeds 1 to 3 (no fault after the block of 64 and the block of 20
+       behind it, ``STAT_VEC`` 84, ``STAT_BLK`` 2). Credits come back by
+       whole pages, so the test resets the context before its next section,
+       which needs the whole reserve of 64. ``test-pool`` holds full groups
+       and resets a context at an empty block in its model, and passes at
+       seeds 1 to 3 with one empty block at seed 1. ``make formal-sva``,
+       ``make formal-ingress-rules`` and ``make formal-ingress-chain`` pass.
+       The top-level tests of drops, credits, sample ports, protocol errors,
+       rates, latency, isolation and resets, 65 targets over both builds
+       with the smoke tests, pass at seed 1 with the README's rate and
+       latency figures unchanged. No top-level test has run an empty block.

@@ -168,14 +168,6 @@ unit and by part.
 Each line is a failing test, a missed or unmeasured target, or a missing
 feature, with its reason.
 
-- `test-top-rules_drops` and `test-top-reduced-rules_drops` fail at seeds 1
-  to 3. A block of 64 stored vectors whose stream block is closed by the
-  `TLAST` of a vector dropped for lack of credit faults the context with
-  `LEN_ERR`, although its descriptor also gives 64 and only stored vectors
-  count. The other checks of the test pass. The rule was added where the
-  specification had been silent, and the design ends a block only at the
-  `TLAST` of a stored vector. Whether the rule or the design changes is
-  not decided.
 - `rules_reset` accepts a `STAT_VEC` one above the value read together with
   the `RESET` write, because the specification does not give the cycle in
   which a vector completes. Every run shows exactly one more, whatever the
