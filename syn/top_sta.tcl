@@ -5,10 +5,10 @@
 # layouts. Each figure (ps) is the largest full wire of its kind over the
 # parts measured by make wire-share, that is the delay of a worst port path
 # with the extracted parasitics less its delay with pin loads only.
-# Measured on jmd_ctx, jmd_chst_control, jmd_sqrd_load, jmd_egress_pack and
-# jmd_sqrd_matrix: register to output jmd_egress_pack, input to register
-# jmd_sqrd_matrix, input to output jmd_sqrd_load.
-set layout_wire [dict create register_output 300.9 input_register 288.2 input_output 67.7]
+# Measured on jmd_ctx, jmd_chst_control, jmd_sqrd_load, jmd_egress_pack,
+# jmd_sqrd_matrix and jmd_ingress: register to output jmd_egress_pack, input
+# to register jmd_ingress, input to output jmd_sqrd_load.
+set layout_wire [dict create register_output 300.9 input_register 475.7 input_output 67.7]
 
 set started [clock seconds]
 
