@@ -226,12 +226,14 @@ void test_rel_len_err(Harness &h) {
     h.env.wait_until([&] { return h.sb.pending(victim) == 0; }, 100000, "the victim's good block");
     const long beats = h.dec.beats[victim];
     const int lpv = h.mode(victim).llrs_per_vector();
-    // The stream stops after the last full group inside both lengths until
-    // that group has left, then the rest follows
+    // The stream stops after the first vector behind the last full group
+    // inside both lengths until that group has left, then the rest follows.
+    // A full group is issued only once the next vector of its block is
+    // stored, so the stream cannot stop right after the group.
     const int full = std::min(cs.desc_len, cs.stream_len) / 16 * 16;
     if (full > 0)
       h.chan.on_sent = [&](const SampleVector &v, long) {
-        if (v.ctx == victim && v.index == full - 1 && v.block >= 1000000) h.chan.hold[victim] = true;
+        if (v.ctx == victim && v.index == full && v.block >= 1000000) h.chan.hold[victim] = true;
       };
     send_mismatched(h, victim, cs.desc_len, cs.stream_len, std::min(cs.desc_len, cs.stream_len));
     if (full > 0) {
