@@ -427,4 +427,7 @@ Findings
        The top-level tests of drops, credits, sample ports, protocol errors,
        rates, latency, isolation and resets, 65 targets over both builds
        with the smoke tests, pass at seed 1 with the README's rate and
-       latency figures unchanged. No top-level test has run an empty block.
+       latency figures unchanged. ``test-top-rel_len_err`` stopped its
+       stream right after a full group and waited for that group to leave,
+       which the held group no longer allows, so it now stops one vector
+       later. No top-level test has run an empty block.

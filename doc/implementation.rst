@@ -48,9 +48,13 @@ Unit synthesis
 --------------
 
 Every unit of the full build is synthesized alone and timed at the slow
-corner at 400 MHz. The rows come from one ``make synth`` on commit 740bb2c,
-which took 2 h 32 min beside the layouts, and its report step paired the
-connections between units with ``syn/ports.py``.
+corner at 400 MHz. The rows of ``jmd_ingress``, ``jmd_jobq``, ``jmd_chst``
+and ``jmd_level`` come from ``make synth-<unit>`` on commit 3e7ca65, whose
+RTL of these units is that of this tree. The other rows come from one
+``make synth`` on commit 740bb2c, which took 2 h 32 min beside the layouts,
+and ``git diff`` from 740bb2c to this tree touches none of their RTL files.
+The report step of that run paired the connections between units with
+``syn/ports.py``. It has not been run again over the four new timing logs.
 
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
 | unit                                | cells               | area (um^2, macros included) | worst setup slack | feedthroughs | make target           |
@@ -59,19 +63,19 @@ connections between units with ``syn/ports.py``.
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
 | ``jmd_ctx``                         | 18,819              | 2,584.7                      | +1744.1 ps        | 0            | ``synth-jmd_ctx``     |
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
-| ``jmd_jobq``                        | 48,423 (10 macros)  | 9,394.7                      | +1272.8 ps        | 1            | ``synth-jmd_jobq``    |
+| ``jmd_jobq``                        | 48,348 (10 macros)  | 9,398.3                      | +1254.0 ps        | 1            | ``synth-jmd_jobq``    |
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
 | ``jmd_sqrd``                        | 337,489             | 43,825.2                     | +467.2 ps         | 2            | ``synth-jmd_sqrd``    |
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
-| ``jmd_chst``                        | 117,020 (23 macros) | 51,987.3                     | +1221.1 ps        | 6            | ``synth-jmd_chst``    |
+| ``jmd_chst``                        | 119,662 (23 macros) | 53,354.2                     | +1529.1 ps        | 6            | ``synth-jmd_chst``    |
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
 | ``jmd_sched``                       | 45,469              | 5,348.8                      | +944.8 ps         | 1            | ``synth-jmd_sched``   |
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
-| ``jmd_ingress``                     | 37,688 (17 macros)  | 52,063.6                     | +900.6 ps         | 0            | ``synth-jmd_ingress`` |
+| ``jmd_ingress``                     | 39,369 (17 macros)  | 52,283.4                     | +844.0 ps         | 0            | ``synth-jmd_ingress`` |
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
 | ``jmd_rot``                         | 265,210             | 33,935.1                     | +743.2 ps         | 3            | ``synth-jmd_rot``     |
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
-| ``jmd_level``, stage 15 (one of 16) | 180,726             | 22,131.2                     | +747.8 ps         | 4            | ``synth-jmd_level``   |
+| ``jmd_level``, stage 15 (one of 16) | 179,514             | 21,995.8                     | +699.5 ps         | 4            | ``synth-jmd_level``   |
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
 | ``jmd_soft``                        | 37,500              | 4,362.4                      | +777.5 ps         | 0            | ``synth-jmd_soft``    |
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
@@ -81,10 +85,12 @@ connections between units with ``syn/ports.py``.
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
 
 No unit has negative setup slack. Counting stage 15 sixteen times, the full
-build is at most 3,913,978 cells. ``syn/ports.py`` over the eleven timing
-logs of the run pairs 147 connections between units, 31 of them chained
-through a feedthrough, and none fails. The worst is a chain from ``jmd_rot`` through
-the ``jmd_chst`` write-ready feedthrough into ``jmd_sqrd`` at +810.6 ps.
+build is at most 3,898,834 cells. ``syn/ports.py`` over the eleven timing
+logs of the run on 740bb2c pairs 147 connections between units, 31 of them
+chained through a feedthrough, and none fails. The worst is a chain from
+``jmd_rot`` through the ``jmd_chst`` write-ready feedthrough into
+``jmd_sqrd`` at +810.6 ps. The four units synthesized again list as many
+feedthroughs as before.
 
 Parts
 -----
@@ -108,13 +114,13 @@ each part.
 +-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
 | ``jmd_ctx``             | jmd_ctx            | 1         | 4,841             | +1806.7 ps        | ``synth-reduced-jmd_ctx``             |
 +-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
-| ``jmd_jobq``            | jmd_jobq           | 1         | 13,568 (2 macros) | +1495.4 ps        | ``synth-reduced-jmd_jobq``            |
+| ``jmd_jobq``            | jmd_jobq           | 1         | 13,796 (2 macros) | +1626.7 ps        | ``synth-reduced-jmd_jobq``            |
 +-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
 | ``jmd_sched``           | jmd_sched          | 1         | 12,573            | +1243.8 ps        | ``synth-reduced-jmd_sched``           |
 +-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
 | ``jmd_soft``            | jmd_soft           | 1         | 15,142            | +809.2 ps         | ``synth-reduced-jmd_soft``            |
 +-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
-| ``jmd_ingress``         | jmd_ingress        | 1         | 24,921 (2 macros) | +1361.9 ps        | ``synth-reduced-jmd_ingress``         |
+| ``jmd_ingress``         | jmd_ingress        | 1         | 25,169 (2 macros) | +1382.5 ps        | ``synth-reduced-jmd_ingress``         |
 +-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
 | ``jmd_chst_control``    | jmd_chst           | 1         | 2,391             | +1719.7 ps        | ``synth-reduced-jmd_chst_control``    |
 +-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
@@ -146,9 +152,9 @@ each part.
 +-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
 | ``jmd_lvl_cancel``      | jmd_level, stage 7 | 1         | 8,951             | +1237.6 ps        | ``synth-reduced-jmd_lvl_cancel``      |
 +-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
-| ``jmd_lvl_enumerate``   | jmd_level, stage 7 | 1         | 10,397            | +874.8 ps         | ``synth-reduced-jmd_lvl_enumerate``   |
+| ``jmd_lvl_enumerate``   | jmd_level, stage 7 | 1         | 9,937             | +803.2 ps         | ``synth-reduced-jmd_lvl_enumerate``   |
 +-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
-| ``jmd_lvl_metric``      | jmd_level, stage 7 | 1         | 30,388            | +1061.5 ps        | ``synth-reduced-jmd_lvl_metric``      |
+| ``jmd_lvl_metric``      | jmd_level, stage 7 | 1         | 30,102            | +1063.0 ps        | ``synth-reduced-jmd_lvl_metric``      |
 +-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
 | ``jmd_bmrg``            | jmd_level, stage 7 | 1         | 26,323            | +951.0 ps         | ``synth-reduced-jmd_bmrg``            |
 +-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
@@ -191,9 +197,12 @@ stage counted once, come to 422,240 cells. Level stages 0 to 6 add 411,193
 gives 833,433 cells against the 811,413 of the whole reduced build in
 ``make synth-reduced``. Nothing of the reduced build is outside a part. The
 glue of ``jmd_top`` is one flip-flop and one gate. These sums were taken
-before the write register of ``jmd_chst_qh_store``, which adds 1,666 cells
-to that part (1,665 before, 3,331 now). Of its 1,030 flip-flops, the write
-register holds 517 (valid bit, 4 address bits and 512 data bits).
+before this tree's changes to ``jmd_chst_qh_store`` (1,665 cells before,
+3,331 now, of which the write register holds 517 flip-flops),
+``jmd_lvl_enumerate`` (10,397 before), ``jmd_lvl_metric`` (30,388),
+``jmd_jobq`` (13,568) and ``jmd_ingress`` (24,921). The part rows above
+give the new counts. The stitched netlist of this tree has 807,559 cells
+(see Timing between parts).
 
 The reduced-build runs of the units list their feedthroughs too. ``jmd_csr``
 has four (``i_evt_drain_done`` and ``i_evt_reset_done`` to
@@ -282,9 +291,9 @@ cell counts here are those of the placed design.
 +--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
 | ``jmd_rot_sum``                | 7,966  | 42.6%       | +1535.4 / +47.8 ps | +1933.8 / +32.9 ps | 0   | 0        | babef1f | ``pnr-jmd_rot_sum``         |
 +--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
-| ``jmd_lvl_enumerate``, stage 7 | 10,474 | 40.9%       | +598.9 / +17.9 ps  | +1506.9 / +23.4 ps | 0   | 0        | 56d84c6 | ``pnr-jmd_lvl_enumerate``   |
+| ``jmd_lvl_enumerate``, stage 7 | 9,961  | 40.9%       | +519.9 / +21.0 ps  | +1485.3 / +25.4 ps | 0   | 0        | f0d36f8 | ``pnr-jmd_lvl_enumerate``   |
 +--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
-| ``jmd_lvl_metric``, stage 7    | 29,880 | 40.0%       | +501.6 / +21.4 ps  | +1426.6 / +24.2 ps | 0   | 0        | eed23c5 | ``pnr-jmd_lvl_metric``      |
+| ``jmd_lvl_metric``, stage 7    | 29,286 | 39.9%       | +531.2 / +16.6 ps  | +1470.0 / +21.8 ps | 0   | 0        | 53fa36c | ``pnr-jmd_lvl_metric``      |
 +--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
 | ``jmd_bmrg``, stage 7          | 25,924 | 40.9%       | +339.5 / +62.5 ps  | +1420.6 / +37.1 ps | 0   | 0        | 9228480 | ``pnr-jmd_bmrg``            |
 +--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
@@ -340,58 +349,68 @@ cell counts here are those of the placed design.
 +--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
 | ``jmd_sqrd_result``            | 11,166 | 17.7%       | +1268.6 / +79.4 ps | +1765.1 / +35.0 ps | 0   | 0        | 740bb2c | ``pnr-jmd_sqrd_result``     |
 +--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
-| ``jmd_jobq`` (fails)           | 14,512 | 42.4%       | +1209.5 / +36.6 ps | +1769.7 / -5.8 ps  | 0   | 0        | 740bb2c | ``pnr-jmd_jobq``            |
+| ``jmd_jobq``                   | 14,768 | 42.3%       | +1354.1 / +40.1 ps | +1833.2 / +15.4 ps | 0   | 0        | 950f159 | ``pnr-jmd_jobq``            |
 +--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
-| ``jmd_chst_qh_store`` (fails)  | 3,363  | 41.7%       | +1559.1 / -3.3 ps  | +1952.4 / -14.4 ps | 0   | 0        | 740bb2c | ``pnr-jmd_chst_qh_store``   |
+| ``jmd_chst_qh_store`` (fails)  | 4,629  | 41.5%       | +1698.7 / +27.1 ps | +1985.6 / -13.4 ps | 0   | 0        | 4287d4e | ``pnr-jmd_chst_qh_store``   |
 +--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
 
-Every run but ``jmd_chst_qh_store`` and ``jmd_jobq`` passes. The flow runs with its stock
-runtime settings. The parts from 740bb2c were laid out on that commit, the
-release candidate, whose RTL and flow files are those of this tree except
-for the write register of ``jmd_chst_qh_store`` (see below). The
+Every run but ``jmd_chst_qh_store`` passes, and ``jmd_egress_store`` has no
+layout (see below). The flow runs with its stock runtime settings. The
+parts from 740bb2c were laid out on that commit, whose RTL and flow files
+are those of this tree for those parts. The rows of ``jmd_lvl_enumerate``,
+``jmd_lvl_metric``, ``jmd_chst_qh_store``, ``jmd_jobq`` and ``jmd_ingress``
+come from this session's commits that changed them, and ``git diff`` from
+each to this tree touches none of the part's RTL files. In
+``syn/config.mk`` it shows the settings of other parts, and the hold margin
+of ``jmd_jobq``, which this file now sets to 0 for every other part, the
+flow's default. ``jmd_lvl_metric`` started on 53fa36c, and the work tree
+moved to f0d36f8 during its synthesis, so its later stages read the
+``syn/config.mk`` of f0d36f8, which differs only in those settings. The
 other rows come from earlier commits whose flow inputs for that part are
 the same. ``git diff`` from each of them to this tree touches none of the
 RTL files the part reads, ``syn/flow.sh`` in its layout mode or
-``syn/layout_check.tcl``. For ``jmd_bmrg`` and ``jmd_lvl_metric`` it also
-shows ``jmd_pkg.sv``, and in ``syn/config.mk`` and ``syn/constraint.sdc``
-the die sizes of other parts and a comment. Their netlists from
-``synth-reduced-<part>`` were compared with the runs' own and are the same
-file. ``jmd_egress_pack`` and ``jmd_sqrd_matrix`` were stopped in detailed
-routing to free memory and resumed from the same run's global route, and
-so was ``jmd_sqrd_result``, which was stopped by mistake. The level stage
-parts are laid out at stage 7. Of them only ``jmd_lvl_cancel`` and
-``jmd_bmrg`` take the stage as a parameter, and stage 7 is their widest
-instance, so stages 0 to 6 stand on these layouts and are not laid out.
+``syn/layout_check.tcl``. For ``jmd_bmrg`` it also shows ``jmd_pkg.sv``,
+and in ``syn/config.mk`` and ``syn/constraint.sdc`` the die sizes of other
+parts and a comment. Its netlist from ``synth-reduced-jmd_bmrg`` was
+compared with the run's own and is the same file. ``jmd_egress_pack`` and
+``jmd_sqrd_matrix`` were stopped in detailed routing to free memory and
+resumed from the same run's global route, and so was ``jmd_sqrd_result``,
+which was stopped by mistake. The level stage parts are laid out at stage
+7. Of them only ``jmd_lvl_cancel`` and ``jmd_bmrg`` take the stage as a
+parameter, and stage 7 is their widest instance, so stages 0 to 6 stand on
+these layouts and are not laid out.
 
-``jmd_chst_qh_store`` misses hold by 3.3 ps at WC and 14.4 ps at BC. Its
-write-data ports drive the data pins of its ``fakeram7_64x256`` macros
-through a buffer, and the macros' clock pins sit 40 to 65 ps later in the
-clock tree than the launch clock that the SDC gives the ports. Hold is
-repaired after clock tree synthesis and after global routing (695 hold buffers), and detailed routing
-then leaves these paths short. A second run that repaired hold with a 20 ps
-margin stopped in clock tree synthesis at the resizer's limit on buffers
-(718 hold buffers). This tree registers the write port inside the part, so
-these paths now run from flip-flops of the macros' own clock tree (see
-jmd_chst in ``units.rst``). The layout in the table above is from 740bb2c,
-before that change, and the part has not been laid out since. The stitched
-netlist in Timing between parts is also from before it.
+``jmd_chst_qh_store`` misses hold by 13.4 ps at BC, and passes at WC. The
+part now registers the write address and data of its ``fakeram7_64x256``
+macros, so the failing paths run from a flip-flop straight into a macro
+data pin. The flip-flop's clock arrives 22 ps before the macro's, and the
+macro asks 50 ps of hold against a clock to output of 52 ps at BC. Hold
+repair inserted 66 buffers after clock tree synthesis and 252 after global
+routing, and detailed routing then left these paths short. Earlier runs,
+with the write data coming from the ports, missed by 3.3 ps at WC and
+14.4 ps at BC with the stock settings, and stopped in clock tree synthesis
+at the resizer's buffer limit with a 20 ps hold margin.
 
-``jmd_jobq`` misses hold by 5.8 ps at BC on the read address of its
-channel buffer (``hbuf_raddr_r`` into the ``fakeregfile_64x64`` macro),
-where the macro's read clock arrives 18 ps after the register's and the
-macro asks 50 ps of hold. Its layout on f5f3bd7, before the quiesce fixes,
-passed with +0.7 ps of BC hold, and its first run on this tree's RTL did
-not finish in the time it had.
+``jmd_jobq`` passes with a hold repair margin of 20 ps, set for this part
+alone in ``syn/config.mk``. With the stock margin it missed hold by 5.8 ps
+at BC on the read address of its channel buffer (``hbuf_raddr_r`` into the
+``fakeregfile_64x64`` macro), whose read clock arrives 18 ps after the
+register's.
 
-One part has no layout on this tree. ``jmd_egress_store`` needs about
-13 GB in detailed routing, so it runs beside small parts only. Its first run
-was stopped by the memory limit. Its second reached the first optimization
-pass of detailed routing, with 7,525 violations left after the initial pass,
-and was stopped 2 h 24 min into the run to free memory for three other parts
-in the time left. The machine has 24 GB and 8 cores, and the parts ran two
-to five at a time beside the full-build synthesis. With one part missing,
-the layouts' cell counts are not summed. The synthesized parts are summed
-after the parts table above.
+``jmd_egress_store`` has no layout on this tree. At 40% utilization it
+needed about 13 GB in detailed routing and was left with 7,525 violations
+after the first pass, and both runs were stopped. At 25% the macro placer
+left channels between its four ``fakeram7_256x256`` macros that the power
+grid could not repair (PDN-0179). At 30% with the macros placed by
+``syn/macros_egress_store.tcl`` in two facing columns at the core's edges,
+the power grid is built, and global routing ends with an overflow of 361
+(GRT-0116, 13% of the routing resources used), so the run stops there.
+Splitting the part (the word store with its macros in one part, the pick
+and credit logic in another, with a register between them) is the next
+step and is not in this tree. The machine has 24 GB and 8 cores, and the
+parts ran two to six at a time beside synthesis, simulation and the
+whole-netlist timing. With one part missing, the layouts' cell counts are
+not summed. The synthesized parts are summed after the parts table above.
 
 Earlier layouts (14 parts, all passing, worst WC setup +386.6 ps) used the
 65 ps budget and the units before their split, so they are not counted here.
@@ -490,45 +509,66 @@ The run prints the worst setup and hold slack of all paths and of the
 crossing paths, with their start and end points, the charged slack of each
 search, the number of crossing hold failures with the earliest launch, and
 the number of hold failures left to the layouts. On this tree's netlist
-(811,413 cells, 1,348 s and 3.8 GB) the run fails setup:
+(807,559 cells in 18 unit netlists of ``make synth-reduced``, 3.8 GB) the
+run fails setup. The margin is 876.6 ps: 300.9 ps from a register to an
+output (``jmd_egress_pack``), 100 ps between parts and 475.7 ps from an
+input to a register (``jmd_ingress``). A further crossing is 167.7 ps.
 
 =================================== ============ ==================================================
 check                               slack        path
 =================================== ============ ==================================================
-setup, all, WC                      -97.6 ps     level stage 3, ``u_lvl.u_enumerate.o_rd2[8]`` to
-                                                 ``u_lvl.u_metric.rd2_mult_c_r[117]``
-setup, crossing, charged            -265.3 ps    the same path with one further crossing
-setup through 1 unit, charged       +490.6 ps    ``u_rot/u_operand`` through ``jmd_rot``,
-                                                 ``jmd_chst`` and ``jmd_sqrd`` into ``u_job``
-setup through 2 units, charged      +330.5 ps    ``u_ingress`` through the same units into
-                                                 ``u_job``
-hold, all, BC                       -2.0 ps      ``u_sqrd/u_job.o_wr_data`` to the write data of
-                                                 a ``jmd_chst_qh_store`` macro
-hold, crossing, BC                  -2.0 ps      the same path
-crossing hold failures              512          earliest launch 48.0 ps against the 30 ps budget
-hold failures left to the layouts   128          flip-flop to macro inside ``jmd_jobq``
+setup, all, WC                      -192.7 ps    ``jmd_sqrd_lane``, ``y_r`` to ``prod_r`` through
+                                                 gates of ``jmd_sqrd``
+setup, all, charged                 -360.4 ps    the same path with one further crossing
+setup, crossing, WC                 -181.7 ps    ``u_dp.u_tag`` into ``u_dp.u_accum`` of
+                                                 ``jmd_sqrd``
+setup, crossing, charged            -349.4 ps    the same path with one further crossing
+setup through 1 unit, charged       +282.9 ps    ``u_sqrd/u_job`` through ``jmd_sqrd`` and
+                                                 ``jmd_chst`` back into ``u_job``
+setup through 2 units, charged      +257.0 ps    level stage 5 through stage 6, ``jmd_chst``
+                                                 and ``jmd_sqrd`` into ``u_job``
+hold, all, BC                       -2.0 ps      the write register of ``jmd_chst_qh_store``
+                                                 into its macro
+hold, crossing, BC                  +36.7 ps     ``jmd_bmrg`` of one stage into
+                                                 ``jmd_lvl_cancel`` of the next
+crossing hold failures              0
+hold failures left to the layouts   640          flip-flop to macro inside ``jmd_chst_qh_store``
+                                                 and ``jmd_jobq``
 =================================== ============ ==================================================
 
-Hold passes by the rule above: every crossing hold failure launches at
-48.0 ps or later. Setup fails on the paths of level stage 3 from the
-registered outputs of ``jmd_lvl_enumerate`` into the child-metric multiply
-of ``jmd_lvl_metric``. Without any margin the same path has +591.5 ps, so it
-fails once the charged wires exceed that. With the wires of the first three
-layouts measured (margin 370.3 ps) the run passed with +53.5 ps on the same
-path. The parts of stage 3 are the same modules as those of stage 7 (only
-``jmd_lvl_cancel`` and ``jmd_bmrg`` take the stage), but the synthesis of
-stage 3 maps that logic into a slower netlist (+591.5 ps against +842.5 ps
-for stage 7). One fix in the RTL is a register on the ``rd2`` input of
-``jmd_lvl_metric``, which adds a cycle to every level stage. It was not made
-in this tree.
+Hold passes, and no crossing path fails it. The write register of
+``jmd_chst_qh_store`` has moved the 512 hold failures into that part.
+Setup fails in 26 of the per-part searches, before the charge for a
+further crossing: in every level stage from ``jmd_lvl_cancel`` into
+``jmd_lvl_enumerate`` (-65.9 ps at worst), from ``jmd_lvl_enumerate`` into
+the child metrics of ``jmd_lvl_metric`` (-130.9 ps) and from
+``jmd_lvl_metric`` into the first merge layer of ``jmd_bmrg``
+(-114.3 ps), in ``jmd_sqrd`` from the lanes, the reduction trees and the
+tag pipe into the accumulator (-181.7 ps), and from ``jmd_rot_operand``
+into a multiplier (-17.2 ps). Each of these parts registers its outputs,
+so the logic that fails sits on the receiving side, and the paths have
++684 to +874 ps without the margin. The worst path of the run does not
+even cross a part. It stays inside one ``jmd_sqrd_lane`` but passes gates
+that synthesis of the unit gave no part name, so it is charged as a
+crossing, while the layout of ``jmd_sqrd_lane`` closes it with real wires.
 
-The earlier run, with a margin of 668.6 ps taken as the largest drop from a
-part's synthesized to its routed setup slack, failed setup by 77.1 ps in
-level stage 3 (``jmd_lvl_enumerate`` into ``jmd_lvl_metric``, +591.5 ps
-without the margin) and hold by 2.0 ps on 640 flip-flop to macro paths, 512
-from ``jmd_sqrd_job`` into ``jmd_chst_qh_store`` and 128 inside
-``jmd_jobq``. That drop also held the clock tree and the resizing of the
-layout, so it was replaced by the margin above.
+The rd2 path of level stage 3 that failed the previous run by 97.6 ps no
+longer appears. ``jmd_lvl_metric`` now takes ``rd2`` from
+``jmd_lvl_cancel`` into a register at its port (see the design review).
+
+The margin takes the largest wire of any port of any part for every path.
+Raising the input wire from 288.2 ps (``jmd_sqrd_matrix``) to the 475.7 ps
+of ``jmd_ingress`` (``i_ctx_flush[0]``, a net that reaches hundreds of
+registers) moved every setup slack down by 187.5 ps. With the margin of
+the previous run every per-part search would pass before the charge for a
+further crossing, and the worst path would still fail by 5.2 ps (172.9 ps
+charged). A register at the input of every failing
+part would add a cycle to each of the three crossings of every level stage,
+48 cycles from issue to the last LLR beat in the full build, and was not
+made. Earlier runs of this check on other trees: with a margin of 689.1 ps
+setup failed by 97.6 ps (265.3 ps charged) in level stage 3, and with a
+margin of 668.6 ps, taken as the largest drop from a part's synthesized to
+its routed setup slack, it failed by 77.1 ps on the same path.
 
 Port wires of the layouts
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -150,9 +150,9 @@ vector completions), the test says so in its output.
 | RTL line and branch coverage, top-level tests, and the test plan's cover points | 90%, every point | 98.97% lines, 99.11% branches, 9 of 9 points and 63 of 63 mode bins | `coverage` |
 | proofs at small sizes | every proof decided | 18 proofs, all unbounded (PDR or k-induction), see `doc/formal.rst` | `formal` |
 | deliberate one-line RTL faults of `dv/mutants/mutants.tsv` | 30 rows, each killed or shown equivalent, at most two waived | 30 rows: 26 killed (9 by an RTL assertion, 17 by a testbench check), M24 and M28 equivalent, M18 and M30 waived | `mutants` |
-| synthesis of the full build, every unit alone, slow corner, 400 MHz (see Implementation) | no negative setup slack, and every connection between units, chained through any feedthrough, fits the period | worst unit +467.2 ps (`jmd_sqrd`), 147 connections of which 31 chained through a feedthrough, none failing, worst +810.6 ps. One run on 740bb2c | `synth` |
-| layout of the reduced build part by part, 400 MHz, WC and BC (see Implementation) | every part: every net routed, no DRC, no negative setup or hold slack | fails: 34 of 37 parts laid out and passing, worst WC setup +339.5 ps (`jmd_bmrg`) and worst hold +1.5 ps (`jmd_lvl_cancel`, BC). `jmd_jobq` misses hold (-5.8 ps BC), `jmd_chst_qh_store` missed hold on 740bb2c (-3.3 ps WC, -14.4 ps BC) and is not laid out with its registered write port, and `jmd_egress_store` is not laid out on this tree (see known issues) | `pnr` |
-| whole-netlist timing of the stitched reduced netlist, setup at WC and hold at BC, ideal clock, a wire margin from the port wires of the part layouts (see Implementation) | no negative setup or hold slack | fails: with a margin of 689.1 ps (the largest port wires of five layouts plus 100 ps between parts) setup is -97.6 ps, and -265.3 ps with the charge for a part crossed unseen, on level stage 3 (`jmd_lvl_enumerate` into `jmd_lvl_metric`, +591.5 ps without the margin). Hold passes the budget rule: 512 crossing hold failures (-2.0 ps before hold buffers, `jmd_sqrd_job` into `jmd_chst_qh_store` macros) all launch at 48.0 ps or later against the 30 ps budget | `sta-reduced` |
+| synthesis of the full build, every unit alone, slow corner, 400 MHz (see Implementation) | no negative setup slack, and every connection between units, chained through any feedthrough, fits the period | worst unit +467.2 ps (`jmd_sqrd`). `jmd_ingress`, `jmd_jobq`, `jmd_chst` and `jmd_level` from 3e7ca65 (worst +699.5 ps, `jmd_level`), the other units from one run on 740bb2c whose connection check paired 147 connections, none failing, worst +810.6 ps. The connections were not checked again with the four new units | `synth` |
+| layout of the reduced build part by part, 400 MHz, WC and BC (see Implementation) | every part: every net routed, no DRC, no negative setup or hold slack | fails: 35 of 37 parts laid out and passing, worst WC setup +339.5 ps (`jmd_bmrg`) and worst hold +1.5 ps (`jmd_lvl_cancel`, BC). `jmd_chst_qh_store` misses hold at BC (-13.4 ps), and `jmd_egress_store` stops in global routing (see known issues) | `pnr` |
+| whole-netlist timing of the stitched reduced netlist, setup at WC and hold at BC, ideal clock, a wire margin from the port wires of the part layouts (see Implementation) | no negative setup or hold slack | fails: with a margin of 876.6 ps (the largest port wires of six layouts plus 100 ps between parts) setup is -192.7 ps, and -360.4 ps with the charge for a part crossed unseen, inside `jmd_sqrd`, and 26 per-part searches fail in the level stages, `jmd_sqrd` and `jmd_rot` (+684 to +874 ps without the margin). Hold passes with no crossing path failing | `sta-reduced` |
 | gate level, reduced netlist synthesized by units and stitched (see Implementation) | one top-level test passes, control outputs known from X | the stitched netlist leaves reset with its 13 control outputs known over 2,219 cycles from X (`gate-reset-top`), and so do the four units that drive them, alone (`gate-reset`). The smoke test passes on the netlist in 702 cycles, as on the RTL (`gate-smoke`). All from one `make synth-reduced` on 740bb2c | `gate-reset`, `gate-smoke`, `gate-reset-top` |
 
 The scheduler's own testbench gives the same targets with behavioural
@@ -201,36 +201,37 @@ feature, with its reason.
   cycles after its pages were free with 8 contexts competing (median 8 to 10
   cycles), and 5 to 8 cycles with one context (`test-top-llr_egress_short`,
   seeds 1 to 3).
-- `make sta-reduced` fails setup. Each setup check is charged the largest
-  port wires measured by `make wire-share` on five layouts of this tree
-  (689.1 ps with the 100 ps between parts), and one more part crossing
-  (167.7 ps) because gates inside a split unit carry no part name. The
-  paths of level stage 3 from `jmd_lvl_enumerate` into the child-metric
-  multiply of `jmd_lvl_metric` then miss by 97.6 ps, and by 265.3 ps with
-  the extra crossing. They have +591.5 ps without wires, and the run passed
-  (+53.5 ps) with the wires of the first three layouts measured.
-  `jmd_ingress`, measured after the run, would raise the margin by a further
-  187.5 ps (`i_ctx_flush[0]`, 475.7 ps from input to register). The largest
-  wires come from nets that fan out to hundreds of registers, so the charge
-  is pessimistic for this path, but no run shows its real wires. A register
-  on the `rd2` input of `jmd_lvl_metric` would fix it at the cost of a cycle
-  in every level stage, and is not in this tree.
-- `make pnr` does not pass, so there is no release tag. 34 of the 37 parts are
-  laid out and pass (see Implementation). `jmd_chst_qh_store` missed hold on
-  740bb2c by 3.3 ps at WC and 14.4 ps at BC on the paths from its write-data
-  ports into the data pins of its macros, whose clock pins sit 40 to 65 ps
-  late in the part's clock tree. A second run with a 20 ps hold repair margin
-  stopped at the resizer's buffer limit. The part now registers its write
-  port, so these paths start at flip-flops of the macros' own clock tree, and
-  it has not been laid out again (`pnr-jmd_chst_qh_store`). `jmd_egress_store`
-  needs about 13 GB in detailed routing. Its first run was stopped by the
-  memory limit, and its second reached the first optimization pass of detailed
-  routing with 7,525 violations left after the initial pass and was stopped
-  2 h 24 min into its run so that three other parts could finish in the time
-  left. `jmd_jobq` misses hold by 5.8 ps at BC from its channel-buffer read
-  address register into the macro, whose read clock arrives 18 ps late. It
-  passed with +0.7 ps of BC hold on an earlier commit before the quiesce
-  fixes, and its first run on this tree's RTL did not finish.
+- `make sta-reduced` fails setup. Every setup check is charged the largest
+  port wires measured on the layouts (876.6 ps with the 100 ps between
+  parts, of which 475.7 ps is the input wire of `jmd_ingress` from
+  `i_ctx_flush`, a net that reaches hundreds of registers) and one more part
+  crossing (167.7 ps). The worst path (-192.7 ps, -360.4 ps charged) stays
+  inside a `jmd_sqrd_lane` but is charged as a crossing because unit
+  synthesis gives its gates no part name. 26 per-part searches fail, in
+  each level stage into `jmd_lvl_enumerate`, `jmd_lvl_metric` and
+  `jmd_bmrg`, in `jmd_sqrd` into the accumulator and reduction trees, and
+  in `jmd_rot` into a multiplier. These paths are registered on the sending
+  side and have +684 to +874 ps without the margin. A register at the input
+  of each failing part would cost 3 cycles in every level stage (48 cycles
+  of latency in the full build) and was not made. This is the third run of
+  the check that fails (Implementation gives all three).
+- `make pnr` does not pass, so there is no release tag. 35 of the 37 parts
+  are laid out and pass (see Implementation). `jmd_chst_qh_store` misses
+  hold by 13.4 ps at BC from its new write register into the data pins of
+  its macros, which ask 50 ps of hold and whose clock arrives 22 ps after
+  the register's. Its earlier runs, without the register, missed by 3.3 ps
+  at WC and 14.4 ps at BC, and ran out of hold buffers with a 20 ps margin.
+  `jmd_egress_store` has no layout: at 40% utilization its detailed routing
+  needed 13 GB and was left with 7,525 violations, at 25% the power grid
+  could not be built between the placed macros, and at 30% with its macros
+  in two facing columns global routing ends with an overflow of 361.
+  Splitting the part with a register between the word store and the pick is
+  the next step.
+- The scheduler's testbench (`test-sched`), run with a decoder stimulus
+  drawn differently from the suite's, gave 24.83% in the worst 16,384-cycle
+  window for one of three contexts committed to 25% among 16 flooding ones.
+  The suite's seeds do not reach that case, so the committed share can fall
+  short of its target in a window although no test in the suite shows it.
 - Parts synthesized alone add up to about 3% more cells than the reduced
   build (833,433 with every level stage against 811,413), because no logic
   is shared or removed across a part's ports.
