@@ -430,4 +430,7 @@ Findings
        latency figures unchanged. ``test-top-rel_len_err`` stopped its
        stream right after a full group and waited for that group to leave,
        which the held group no longer allows, so it now stops one vector
-       later. No top-level test has run an empty block.
+       later. ``test-top-rel_smp_space`` sent vectors without credit as
+       blocks of their own, which now fault the context, so its dropped
+       vectors no longer carry ``TLAST``. No top-level test has run an
+       empty block.

@@ -361,10 +361,12 @@ void test_rel_smp_space(Harness &h) {
     h.env.fail(ctx_name(b) + ": granted " + std::to_string(h.chan.credit_total[b]) +
                " credits with the shared pool empty, expected its reserve of 64");
 
-  // Vectors without credit, each a block of its own, are dropped and counted
+  // Vectors without credit are dropped and counted. They carry no TLAST,
+  // because a block whose every vector is dropped faults the context.
   const long beats = h.chan.beats_sent;
   SampleVector probe;
-  probe.first = probe.last = true;
+  probe.first = true;
+  probe.last = false;
   for (int c : {a, a, b}) {
     probe.ctx = c;
     h.chan.force(probe);
