@@ -234,9 +234,13 @@ with STAGE 0 to 7, whose rows differ) and the glue of ``jmd_top`` with the
 units as black boxes. ``syn/gate/stitch.py`` renames the stages (for example
 ``jmd_level_stage3``) and checks that every black box gets exactly one
 netlist whose ports match the glue bit for bit, that no module is defined
-twice and that every cell and macro has a model. It writes one netlist of
-811,431 instances (811,413 cells and macros in 18 unit
-instances) whose top has the RTL's ports. Two checks run on it.
+twice and that every cell and macro has a model. On this tree it writes one
+netlist of 807,577 instances (807,559 cells and macros in 18 unit
+instances) whose top has the RTL's ports. Its unit netlists come from a
+``make synth-reduced`` on f0d36f8 and from ``synth-reduced-jmd_chst``,
+``synth-reduced-jmd_jobq`` and ``synth-reduced-jmd_ingress`` on 3e7ca65, the
+three units whose RTL changed between the two commits. Two checks run on
+it.
 
 * ``make gate-reset-top`` starts it from X in Icarus with the platform's cell
   models. The thirteen outputs that the interface holds low in reset must be

@@ -662,11 +662,12 @@ part        signals                                          cycles    meaning
 cancel      ``o_row_valid``                                  2         row registers take the new frame
 cancel      ``o_rd``, ``o_rd2``, ``o_pass``, ``o_mod``,      2 to 5    the row's ``rd`` and ``rd2``, the
             ``o_k``                                                    pass-through flag, modulation and
-                                                                       list size
+                                                                       list size. ``jmd_lvl_metric``
+                                                                       registers ``o_rd2`` at its port
 cancel      ``o_parent_valid``, ``o_parent_metric``,         3 to 6    each beat's parents with their
             ``o_residual``                                             residual ``b``
-enumerate   ``o_row_valid``                                  3         ``o_rd2`` takes the new frame
-enumerate   ``o_rd2``                                        3 to 6    ``rd2`` for ``jmd_lvl_metric``
+enumerate   ``o_row_valid``                                  3         ``jmd_lvl_metric`` forms the
+                                                                       multiples of ``rd2``
 enumerate   ``o_child_*``, ``o_square``, ``o_product``,      4 to 7    children in Schnorr-Euchner order,
             ``o_parent_metric``                                        each parent's ``b^2``, ``b rd`` and
                                                                        metric

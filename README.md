@@ -233,8 +233,8 @@ feature, with its reason.
   The suite's seeds do not reach that case, so the committed share can fall
   short of its target in a window although no test in the suite shows it.
 - Parts synthesized alone add up to about 3% more cells than the reduced
-  build (833,433 with every level stage against 811,413), because no logic
-  is shared or removed across a part's ports.
+  build (833,433 with every level stage against 811,413 on 740bb2c),
+  because no logic is shared or removed across a part's ports.
 - The rank threshold (a squared norm below 64) sits near the rounding noise,
   so with zero noise variance an exactly dependent column can be normalized
   from noise instead of being flagged deficient. Both models agree on the
