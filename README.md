@@ -201,32 +201,14 @@ feature, with its reason.
   cycles after its pages were free with 8 contexts competing (median 8 to 10
   cycles), and 5 to 8 cycles with one context (`test-top-llr_egress_short`,
   seeds 1 to 3).
-- `make sta-reduced` fails setup. Every setup check is charged the largest
-  port wires measured on the layouts (876.6 ps with the 100 ps between
-  parts, of which 475.7 ps is the input wire of `jmd_ingress` from
-  `i_ctx_flush`, a net that reaches hundreds of registers) and one more part
-  crossing (167.7 ps). The worst path (-192.7 ps, -360.4 ps charged) stays
-  inside a `jmd_sqrd_lane` but is charged as a crossing because unit
-  synthesis gives its gates no part name. 26 per-part searches fail, in
-  each level stage into `jmd_lvl_enumerate`, `jmd_lvl_metric` and
-  `jmd_bmrg`, in `jmd_sqrd` into the accumulator and reduction trees, and
-  in `jmd_rot` into a multiplier. These paths are registered on the sending
-  side and have +684 to +874 ps without the margin. A register at the input
-  of each failing part would cost 3 cycles in every level stage (48 cycles
-  of latency in the full build) and was not made. This is the third run of
-  the check that fails (Implementation gives all three).
-- `make pnr` does not pass, so there is no release tag. 35 of the 37 parts
-  are laid out and pass (see Implementation). `jmd_chst_qh_store` misses
-  hold by 13.4 ps at BC from its new write register into the data pins of
-  its macros, which ask 50 ps of hold and whose clock arrives 22 ps after
-  the register's. Its earlier runs, without the register, missed by 3.3 ps
-  at WC and 14.4 ps at BC, and ran out of hold buffers with a 20 ps margin.
-  `jmd_egress_store` has no layout: at 40% utilization its detailed routing
-  needed 13 GB and was left with 7,525 violations, at 25% the power grid
-  could not be built between the placed macros, and at 30% with its macros
-  in two facing columns global routing ends with an overflow of 361.
-  Splitting the part with a register between the word store and the pick is
-  the next step.
+- `make sta-reduced` fails setup by 192.7 ps (360.4 ps charged) with the
+  876.6 ps wire margin of the measured layouts. 26 crossings, all registered
+  on the sending side, fail in the level stages, `jmd_sqrd` and `jmd_rot`.
+  This is the third failing run (see Timing between parts in Implementation).
+- `make pnr` does not pass, so there is no release tag. `jmd_chst_qh_store`
+  misses hold by 13.4 ps at BC into its macros, and `jmd_egress_store` stops
+  in global routing with an overflow of 361 after three floorplans (see
+  Layout in Implementation).
 - The scheduler's testbench (`test-sched`), run with a decoder stimulus
   drawn differently from the suite's, gave 24.83% in the worst 16,384-cycle
   window for one of three contexts committed to 25% among 16 flooding ones.
