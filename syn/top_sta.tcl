@@ -6,9 +6,10 @@
 # parts measured by make wire-share, that is the delay of a worst port path
 # with the extracted parasitics less its delay with pin loads only.
 # Measured on jmd_ctx, jmd_chst_control, jmd_sqrd_load, jmd_egress_pack,
-# jmd_sqrd_matrix and jmd_ingress: register to output jmd_egress_pack, input
-# to register jmd_ingress, input to output jmd_sqrd_load.
-set layout_wire [dict create register_output 300.9 input_register 475.7 input_output 67.7]
+# jmd_sqrd_matrix, jmd_ingress, jmd_lvl_enumerate, jmd_lvl_metric, jmd_jobq
+# and jmd_chst_qh_store: register to output and input to register
+# jmd_ingress, input to output jmd_sqrd_load.
+set layout_wire [dict create register_output 305.4 input_register 476.6 input_output 67.7]
 
 set started [clock seconds]
 
