@@ -253,16 +253,17 @@ it.
   mapped exactly onto 6-input lookup tables by Yosys and ABC. That model is
   two-state, so X is checked only by the Icarus run.
 
-On the netlist of the ``make synth-reduced`` run on 740bb2c, ``make
-gate-reset-top`` passes. The thirteen outputs are low in reset and known over
-all 2,219 cycles from X, and the one credit message has ``o_scr_clear``
-known (13 min 25 s and 8.3 GB in Icarus). ``make gate-smoke`` passes too,
-in 702 cycles, the same count as the RTL run of the smoke test on the
-reduced build (24 min with the lookup-table mapping, 3.3 GB). ``make gate-reset``
-checks the reduced netlists of the four units that drive the top's control
-outputs (``jmd_csr``, ``jmd_jobq``, ``jmd_ingress``, ``jmd_egress``) alone in
-the same way, in seconds, and passes for all four on the same run's
-netlists.
+On this tree's netlist ``make gate-reset-top`` passes. The thirteen outputs
+are low in reset and known over all 2,219 cycles from X, and the one credit
+message has ``o_scr_clear`` known. ``make gate-smoke`` passes too, in 702
+cycles, the same count as the RTL run of the smoke test on the reduced
+build. ``make gate-reset`` checks the reduced netlists of the four units
+that drive the top's control outputs (``jmd_csr``, ``jmd_jobq``,
+``jmd_ingress``, ``jmd_egress``) alone in the same way, in seconds, and
+passes for all four on the same netlists. On 740bb2c ``make gate-reset-top``
+took 13 min 25 s and 8.3 GB in Icarus, and ``make gate-smoke`` 24 min and
+3.3 GB with the lookup-table mapping. Their times on this tree were not
+recorded.
 
 Layout
 ------
@@ -327,7 +328,7 @@ cell counts here are those of the placed design.
 +--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
 | ``jmd_egress_pack``            | 9,508  | 40.4%       | +1001.5 / +66.4 ps | +1802.0 / +44.1 ps | 0   | 0        | 15fd605 | ``pnr-jmd_egress_pack``     |
 +--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
-| ``jmd_ingress``                | 24,605 | 40.6%       | +528.8 / +11.8 ps  | +1448.4 / +10.8 ps | 0   | 0        | 15fd605 | ``pnr-jmd_ingress``         |
+| ``jmd_ingress``                | 24,850 | 40.6%       | +588.5 / +17.3 ps  | +1470.0 / +13.2 ps | 0   | 0        | 1681566 | ``pnr-jmd_ingress``         |
 +--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
 | ``jmd_sqrd_load``              | 2,742  | 45.3%       | +1710.6 / +72.7 ps | +1997.3 / +38.4 ps | 0   | 0        | 15fd605 | ``pnr-jmd_sqrd_load``       |
 +--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
@@ -473,19 +474,22 @@ are in both timings, so their own delay is not in the margin.
 
 The three wires are kept in ``layout_wire`` at the top of
 ``syn/top_sta.tcl``. They are the largest full wires of ``make wire-share``
-over the first five layouts of this tree that were measured (``jmd_ctx``,
+over the ten layouts that were measured: ``jmd_ctx``,
 ``jmd_chst_control``, ``jmd_sqrd_load``, ``jmd_egress_pack`` and
-``jmd_sqrd_matrix``): 300.9 ps from a register to an output
-(``jmd_egress_pack``, ``head_r[0]`` to ``o_wr_data[100]``), 288.2 ps from an
-input to a register (``jmd_sqrd_matrix``, ``i_clear`` into its operand
-registers) and 67.7 ps from an input to an output (``jmd_sqrd_load``). The
-margin is therefore 689.1 ps and a further crossing 167.7 ps. The largest
-figures come from nets with a fanout of hundreds of registers, so they
-overstate the wires of most crossing paths. Layouts finished later are not
-in these figures. ``jmd_ingress``, measured after the run, has a full wire
-of 475.7 ps from an input to a register (``i_ctx_flush[0]`` into its
-descriptor read registers), which would raise the margin to 876.6 ps and
-move every setup slack of the run down by 187.5 ps.
+``jmd_sqrd_matrix`` on earlier trees whose RTL of these parts is this
+tree's, and ``jmd_ingress``, ``jmd_lvl_enumerate``, ``jmd_lvl_metric``,
+``jmd_jobq`` and ``jmd_chst_qh_store`` on this tree's layouts. They are
+305.4 ps from a register to an output (``jmd_ingress``, its sample RAM bank
+register to ``o_vec_data``), 476.6 ps from an input to a register
+(``jmd_ingress``, ``i_ctx_flush[1]`` into its descriptor read registers)
+and 67.7 ps from an input to an output (``jmd_sqrd_load``). The margin is
+therefore 882.0 ps and a further crossing 167.7 ps. The largest figures
+come from nets with a fanout of hundreds of registers, so they overstate
+the wires of most crossing paths. The other parts' layouts were not
+measured. Of the four other parts measured on this tree, the largest wires
+are 350.7 ps from an input to a register (``jmd_lvl_metric``), 196.3 ps from
+a register to an output (``jmd_jobq``) and 53.8 ps from an input to an
+output (``jmd_jobq``).
 
 Hold
 ~~~~

@@ -153,7 +153,7 @@ vector completions), the test says so in its output.
 | synthesis of the full build, every unit alone, slow corner, 400 MHz (see Implementation) | no negative setup slack, and every connection between units, chained through any feedthrough, fits the period | worst unit +467.2 ps (`jmd_sqrd`). `jmd_ingress`, `jmd_jobq`, `jmd_chst` and `jmd_level` from 3e7ca65 (worst +699.5 ps, `jmd_level`), the other units from one run on 740bb2c whose connection check paired 147 connections, none failing, worst +810.6 ps. The connections were not checked again with the four new units | `synth` |
 | layout of the reduced build part by part, 400 MHz, WC and BC (see Implementation) | every part: every net routed, no DRC, no negative setup or hold slack | fails: 35 of 37 parts laid out and passing, worst WC setup +339.5 ps (`jmd_bmrg`) and worst hold +1.5 ps (`jmd_lvl_cancel`, BC). `jmd_chst_qh_store` misses hold at BC (-13.4 ps), and `jmd_egress_store` stops in global routing (see known issues) | `pnr` |
 | whole-netlist timing of the stitched reduced netlist, setup at WC and hold at BC, ideal clock, a wire margin from the port wires of the part layouts (see Implementation) | no negative setup or hold slack | fails: with a margin of 876.6 ps (the largest port wires of six layouts plus 100 ps between parts) setup is -192.7 ps, and -360.4 ps with the charge for a part crossed unseen, inside `jmd_sqrd`, and 26 per-part searches fail in the level stages, `jmd_sqrd` and `jmd_rot` (+684 to +874 ps without the margin). Hold passes with no crossing path failing | `sta-reduced` |
-| gate level, reduced netlist synthesized by units and stitched (see Implementation) | one top-level test passes, control outputs known from X | the stitched netlist leaves reset with its 13 control outputs known over 2,219 cycles from X (`gate-reset-top`), and so do the four units that drive them, alone (`gate-reset`). The smoke test passes on the netlist in 702 cycles, as on the RTL (`gate-smoke`). All from one `make synth-reduced` on 740bb2c | `gate-reset`, `gate-smoke`, `gate-reset-top` |
+| gate level, reduced netlist synthesized by units and stitched (see Implementation) | one top-level test passes, control outputs known from X | the stitched netlist of this tree leaves reset with its 13 control outputs known over 2,219 cycles from X (`gate-reset-top`), and so do the four units that drive them, alone (`gate-reset`). The smoke test passes on the netlist in 702 cycles, as on the RTL (`gate-smoke`) | `gate-reset`, `gate-smoke`, `gate-reset-top` |
 
 The scheduler's own testbench gives the same targets with behavioural
 neighbours (`test-sched`): 25.22% worst window for one committed context,
