@@ -88,8 +88,8 @@ jobs at a time as `nproc` gives, unless `JOBS` is set, and prints the output of
 each job in one piece. The full-build harness library carries the coverage
 points, so `make coverage` reads the runs of `make test` instead of building
 and running the design again. On a clean clone with an empty HOME, `.ci/run`
-took 2,422 s with `JOBS=3` on the eight-core machine it was measured on,
-while three layout runs and a whole-netlist timing run shared the machine. A
+took 724 s with `JOBS=4` on the eight-core machine it was measured on,
+while a layout run and a gate-level simulation shared the machine. A
 machine with fewer cores runs fewer jobs at a time and takes longer (not
 measured). Other targets:
 
