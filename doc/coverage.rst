@@ -79,9 +79,9 @@ Measured by ``make coverage`` in ``.ci/run`` on this tree. Every test of
 ======================================== ===================== =====================
 figure                                   lines                 branches
 ======================================== ===================== =====================
-each statement once, after exclusions    98.97 % (2400/2425)   99.11 % (1004/1013)
-each parameterization, after exclusions  98.66 % (2056/2084)   96.39 % (2646/2745)
-each parameterization, no exclusions     75.80 % (2255/2975)   94.11 % (2876/3056)
+each statement once, after exclusions    98.98 % (2425/2450)   99.12 % (1018/1027)
+each parameterization, after exclusions  98.79 % (2114/2140)   96.81 % (2729/2819)
+each parameterization, no exclusions     76.33 % (2315/3033)   94.54 % (2963/3134)
 ======================================== ===================== =====================
 
 The first row is the one held against the 90 % target. The last row is what
@@ -105,6 +105,7 @@ file                         lines                branches
 ``jmd_bmrg.sv``              100.00 % (55/55)     100.00 % (34/34)
 ``jmd_chst_bank.sv``         100.00 % (13/13)     100.00 % (18/18)
 ``jmd_chst_control.sv``      100.00 % (22/22)     100.00 % (2/2)
+``jmd_chst_qh_store.sv``     100.00 % (6/6)       100.00 % (4/4)
 ``jmd_chst_row_store.sv``    100.00 % (10/10)     no branch points
 ``jmd_csr.sv``               100.00 % (112/112)   100.00 % (64/64)
 ``jmd_csr_axil.sv``          100.00 % (12/12)     100.00 % (20/20)
@@ -114,14 +115,14 @@ file                         lines                branches
 ``jmd_egress_pack.sv``       100.00 % (26/26)     100.00 % (36/36)
 ``jmd_egress_rsv.sv``        100.00 % (89/89)     100.00 % (52/52)
 ``jmd_egress_store.sv``      100.00 % (17/17)     100.00 % (16/16)
-``jmd_ingress.sv``           100.00 % (102/102)   100.00 % (74/74)
+``jmd_ingress.sv``           100.00 % (116/116)   98.72 % (77/78)
 ``jmd_ingress_credit.sv``    100.00 % (53/53)     92.86 % (13/14)
-``jmd_ingress_rx.sv``        100.00 % (17/17)     95.00 % (19/20)
+``jmd_ingress_rx.sv``        100.00 % (17/17)     100.00 % (20/20)
 ``jmd_jobq.sv``              100.00 % (22/22)     100.00 % (14/14)
-``jmd_jobq_ctx.sv``          100.00 % (37/37)     100.00 % (58/58)
+``jmd_jobq_ctx.sv``          100.00 % (41/41)     100.00 % (62/62)
 ``jmd_lvl_cancel.sv``        100.00 % (50/50)     100.00 % (14/14)
 ``jmd_lvl_enumerate.sv``     100.00 % (82/82)     100.00 % (16/16)
-``jmd_lvl_metric.sv``        100.00 % (31/31)     100.00 % (10/10)
+``jmd_lvl_metric.sv``        100.00 % (32/32)     100.00 % (12/12)
 ``jmd_merge_cell.sv``        no line points       100.00 % (4/4)
 ``jmd_page_pool.sv``         100.00 % (21/21)     100.00 % (18/18)
 ``jmd_rot_operand.sv``       100.00 % (24/24)     100.00 % (18/18)
@@ -218,8 +219,9 @@ uncovered                                        stimulus
 limits                                           to their limits
 ``jmd_axi_rd`` flush with a read outstanding     a context reset while a descriptor or channel
                                                  read is in flight
-``jmd_ingress_rx``, ``jmd_ingress_credit``       resets and drains while samples are arriving
-flush arms
+``jmd_ingress_credit`` flush arm                 resets and drains while samples are arriving
+``jmd_ingress`` empty block behind groups        a block whose every vector is dropped while
+                                                 earlier groups of its context wait
 ``jmd_rsqrt`` Newton-step carry,                 not analysed
 ``jmd_sqrd_ctrl`` OP_Q without last
 arms that end in ``return`` in ``jmd_sched``,    none, Verilator does not count them (see Known
