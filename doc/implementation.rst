@@ -518,22 +518,22 @@ crossing paths, with their start and end points, the charged slack of each
 search, the number of crossing hold failures with the earliest launch, and
 the number of hold failures left to the layouts. On this tree's netlist
 (807,559 cells in 18 unit netlists of ``make synth-reduced``, 3.8 GB) the
-run fails setup. The margin is 876.6 ps: 300.9 ps from a register to an
-output (``jmd_egress_pack``), 100 ps between parts and 475.7 ps from an
-input to a register (``jmd_ingress``). A further crossing is 167.7 ps.
+run fails setup. The margin is 882.0 ps: 305.4 ps from a register to an
+output and 476.6 ps from an input to a register, both in ``jmd_ingress``,
+and 100 ps between parts. A further crossing is 167.7 ps.
 
 =================================== ============ ==================================================
 check                               slack        path
 =================================== ============ ==================================================
-setup, all, WC                      -192.7 ps    ``jmd_sqrd_lane``, ``y_r`` to ``prod_r`` through
+setup, all, WC                      -198.1 ps    ``jmd_sqrd_lane``, ``y_r`` to ``prod_r`` through
                                                  gates of ``jmd_sqrd``
-setup, all, charged                 -360.4 ps    the same path with one further crossing
-setup, crossing, WC                 -181.7 ps    ``u_dp.u_tag`` into ``u_dp.u_accum`` of
+setup, all, charged                 -365.8 ps    the same path with one further crossing
+setup, crossing, WC                 -187.1 ps    ``u_dp.u_tag`` into ``u_dp.u_accum`` of
                                                  ``jmd_sqrd``
-setup, crossing, charged            -349.4 ps    the same path with one further crossing
-setup through 1 unit, charged       +282.9 ps    ``u_sqrd/u_job`` through ``jmd_sqrd`` and
+setup, crossing, charged            -354.8 ps    the same path with one further crossing
+setup through 1 unit, charged       +277.5 ps    ``u_sqrd/u_job`` through ``jmd_sqrd`` and
                                                  ``jmd_chst`` back into ``u_job``
-setup through 2 units, charged      +257.0 ps    level stage 5 through stage 6, ``jmd_chst``
+setup through 2 units, charged      +251.6 ps    level stage 5 through stage 6, ``jmd_chst``
                                                  and ``jmd_sqrd`` into ``u_job``
 hold, all, BC                       -2.0 ps      the write register of ``jmd_chst_qh_store``
                                                  into its macro
@@ -548,12 +548,12 @@ Hold passes, and no crossing path fails it. The write register of
 ``jmd_chst_qh_store`` has moved the 512 hold failures into that part.
 Setup fails in 26 of the per-part searches, before the charge for a
 further crossing: in every level stage from ``jmd_lvl_cancel`` into
-``jmd_lvl_enumerate`` (-65.9 ps at worst), from ``jmd_lvl_enumerate`` into
-the child metrics of ``jmd_lvl_metric`` (-130.9 ps) and from
+``jmd_lvl_enumerate`` (-71.3 ps at worst), from ``jmd_lvl_enumerate`` into
+the child metrics of ``jmd_lvl_metric`` (-136.3 ps) and from
 ``jmd_lvl_metric`` into the first merge layer of ``jmd_bmrg``
-(-114.3 ps), in ``jmd_sqrd`` from the lanes, the reduction trees and the
-tag pipe into the accumulator (-181.7 ps), and from ``jmd_rot_operand``
-into a multiplier (-17.2 ps). Each of these parts registers its outputs,
+(-119.7 ps), in ``jmd_sqrd`` from the lanes, the reduction trees and the
+tag pipe into the accumulator (-187.1 ps), and from ``jmd_rot_operand``
+into a multiplier (-22.6 ps). Each of these parts registers its outputs,
 so the logic that fails sits on the receiving side, and the paths have
 +684 to +874 ps without the margin. The worst path of the run does not
 even cross a part. It stays inside one ``jmd_sqrd_lane`` but passes gates
@@ -565,12 +565,12 @@ longer appears. ``jmd_lvl_metric`` now takes ``rd2`` from
 ``jmd_lvl_cancel`` into a register at its port (see the design review).
 
 The margin takes the largest wire of any port of any part for every path.
-Raising the input wire from 288.2 ps (``jmd_sqrd_matrix``) to the 475.7 ps
-of ``jmd_ingress`` (``i_ctx_flush[0]``, a net that reaches hundreds of
-registers) moved every setup slack down by 187.5 ps. With the margin of
-the previous run every per-part search would pass before the charge for a
-further crossing, and the worst path would still fail by 5.2 ps (172.9 ps
-charged). A register at the input of every failing
+Raising the input wire from 288.2 ps (``jmd_sqrd_matrix``) to the 476.6 ps
+of ``jmd_ingress`` (``i_ctx_flush[1]``, a net that reaches hundreds of
+registers) and the output wire from 300.9 ps to 305.4 ps moved every setup
+slack down by 192.9 ps. With the margin of the previous run every per-part
+search would pass before the charge for a further crossing, and the worst
+path would still fail by 5.2 ps (172.9 ps charged). A register at the input of every failing
 part would add a cycle to each of the three crossings of every level stage,
 48 cycles from issue to the last LLR beat in the full build, and was not
 made. Earlier runs of this check on other trees: with a margin of 689.1 ps

@@ -152,7 +152,7 @@ vector completions), the test says so in its output.
 | deliberate one-line RTL faults of `dv/mutants/mutants.tsv` | 30 rows, each killed or shown equivalent, at most two waived | 30 rows: 26 killed (9 by an RTL assertion, 17 by a testbench check), M24 and M28 equivalent, M18 and M30 waived | `mutants` |
 | synthesis of the full build, every unit alone, slow corner, 400 MHz (see Implementation) | no negative setup slack, and every connection between units, chained through any feedthrough, fits the period | worst unit +467.2 ps (`jmd_sqrd`). `jmd_ingress`, `jmd_jobq`, `jmd_chst` and `jmd_level` from 3e7ca65 (worst +699.5 ps, `jmd_level`), the other units from one run on 740bb2c whose connection check paired 147 connections, none failing, worst +810.6 ps. The connections were not checked again with the four new units | `synth` |
 | layout of the reduced build part by part, 400 MHz, WC and BC (see Implementation) | every part: every net routed, no DRC, no negative setup or hold slack | fails: 35 of 37 parts laid out and passing, worst WC setup +339.5 ps (`jmd_bmrg`) and worst hold +1.5 ps (`jmd_lvl_cancel`, BC). `jmd_chst_qh_store` misses hold at BC (-13.4 ps), and `jmd_egress_store` stops in global routing (see known issues) | `pnr` |
-| whole-netlist timing of the stitched reduced netlist, setup at WC and hold at BC, ideal clock, a wire margin from the port wires of the part layouts (see Implementation) | no negative setup or hold slack | fails: with a margin of 876.6 ps (the largest port wires of six layouts plus 100 ps between parts) setup is -192.7 ps, and -360.4 ps with the charge for a part crossed unseen, inside `jmd_sqrd`, and 26 per-part searches fail in the level stages, `jmd_sqrd` and `jmd_rot` (+684 to +874 ps without the margin). Hold passes with no crossing path failing | `sta-reduced` |
+| whole-netlist timing of the stitched reduced netlist, setup at WC and hold at BC, ideal clock, a wire margin from the port wires of the part layouts (see Implementation) | no negative setup or hold slack | fails: with a margin of 882.0 ps (the largest port wires of ten layouts plus 100 ps between parts) setup is -198.1 ps, and -365.8 ps with the charge for a part crossed unseen, inside `jmd_sqrd`, and 26 per-part searches fail in the level stages, `jmd_sqrd` and `jmd_rot` (+684 to +874 ps without the margin). Hold passes with no crossing path failing | `sta-reduced` |
 | gate level, reduced netlist synthesized by units and stitched (see Implementation) | one top-level test passes, control outputs known from X | the stitched netlist of this tree leaves reset with its 13 control outputs known over 2,219 cycles from X (`gate-reset-top`), and so do the four units that drive them, alone (`gate-reset`). The smoke test passes on the netlist in 702 cycles, as on the RTL (`gate-smoke`) | `gate-reset`, `gate-smoke`, `gate-reset-top` |
 
 The scheduler's own testbench gives the same targets with behavioural
@@ -201,8 +201,8 @@ feature, with its reason.
   cycles after its pages were free with 8 contexts competing (median 8 to 10
   cycles), and 5 to 8 cycles with one context (`test-top-llr_egress_short`,
   seeds 1 to 3).
-- `make sta-reduced` fails setup by 192.7 ps (360.4 ps charged) with the
-  876.6 ps wire margin of the measured layouts. 26 crossings, all registered
+- `make sta-reduced` fails setup by 198.1 ps (365.8 ps charged) with the
+  882.0 ps wire margin of the measured layouts. 26 crossings, all registered
   on the sending side, fail in the level stages, `jmd_sqrd` and `jmd_rot`.
   This is the third failing run (see Timing between parts in Implementation).
 - `make pnr` does not pass, so there is no release tag. `jmd_chst_qh_store`
