@@ -381,9 +381,9 @@ Findings
        ``iso_short_last``, ``llr_egress_short``, ``drain``,
        ``err_draining``, ``rel_drain``, ``latency`` and ``rate_one_ctx``
        pass at seed 1, and so do the reduced builds of those that have one.
-       ``rules_drain`` fails in both builds as listed in the README's known
-       issues. The layout (``make pnr-jmd_chst_qh_store``) has not been run
-       on this change.
+       ``make pnr-jmd_chst_qh_store`` on this change passes at WC but
+       misses hold by 13.4 ps at BC from the write register into the macro
+       data pins (see the README's known issues).
    * - 38
      - Two descriptor reads in flight at a ``DRAIN``, a good one and behind
        it one with a reserved bit set. When the bad one returned first, the
