@@ -373,14 +373,11 @@ credit or split by a reset or drain, and statistics in DRAINING and FAULTED
 (``rules_drops``), descriptors in flight at a drain, the read-ahead of two
 and a reset that meets the end of a drain (``rules_drain``), and a reset in
 the cycle of a fault and the work a reset discards (``rules_reset``). They
-were run at seeds 1 to 3 on both builds. ``rules_drops`` fails and is listed
-as a known issue in the README. ``rules_drain`` failed in those runs and
-passes at seeds 1 to 3 on both builds since the drain waits for the
-descriptors read before it to be checked, but it has not been through
-``make coverage`` since. The wrap of the statistics counters is not tested,
-because 2^32 events take too long to simulate. The other passing ones are in
-the coverage figures above, which they did not change, and ``rules_drops``
-and ``rules_drain`` are not merged.
+pass at seeds 1 to 3 on both builds, ``rules_drops`` since a dropped
+``TLAST`` ends its block and ``rules_drain`` since the drain waits for the
+descriptors read before it to be checked. All of them are merged in the
+coverage figures above. The wrap of the statistics counters is not tested,
+because 2^32 events take too long to simulate.
 
 Every run of the harness also checks, whatever the test, that every LLR matches
 the model, that ``TKEEP``, ``TLAST`` and ``TID`` are right, that no block is
