@@ -4,6 +4,7 @@
 // through jmd_chst_control, which strobes i_wr only in a cycle without a read.
 // A taken write waits in a register and reaches the RAM in the next cycle
 // without a read, one to three cycles after i_wr, since reads come in pairs.
+// The write data reaches the macros from a falling-edge copy of that register.
 // Read data holds until the next read, which jmd_rot relies on to use half 1
 // for three cycles.
 module jmd_chst_qh_store
@@ -31,14 +32,13 @@ module jmd_chst_qh_store
   logic                 wr_valid_r;
   logic [QH_ADDR_W-1:0] wr_addr_r;
   logic [QH_HALF_W-1:0] wr_data_r;
+  logic [QH_HALF_W-1:0] wr_data_fall_r;
 
   assign rd_addr = {i_qh_rd_ctx, i_qh_rd_bank, i_qh_rd_half};
 
   // Write register
-  // The macros' clock pins sit late in the clock tree, so the write address
-  // and data leave flip-flops of that tree to meet hold. A write is taken only
-  // in a cycle without a read, which is also a cycle in which the waiting one
-  // lands, so the register is never overwritten.
+  // A write is taken only in a cycle without a read, which is also a cycle in
+  // which the waiting one lands, so the register is never overwritten.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_valid_r <= 1'b0;
@@ -56,6 +56,18 @@ module jmd_chst_qh_store
     end
   end
 
+  // Falling-edge write data
+  // The macros' clock pins sit about 20 ps behind the flip-flops in the clock
+  // tree, and a flip-flop on the same edge driving a data pin directly misses
+  // the macro's 50 ps hold at BC. Hold buffers on hundreds of bits exceed the
+  // resizer's limit, so the data is copied on the falling edge instead and
+  // meets the macro half a period before and after its edge. wr_data_r only
+  // changes on the edge that takes i_wr, so the copy in a write cycle is the
+  // data of that write.
+  always_ff @(negedge i_clk) begin
+    wr_data_fall_r <= wr_data_r;
+  end
+
   // Entry address {ctx, bank, half}
   jmd_ram_sp #(
       .DEPTH(NUM_CTX * 4),
@@ -65,7 +77,7 @@ module jmd_chst_qh_store
       .i_en   (i_qh_rd || wr_valid_r),
       .i_we   (!i_qh_rd),
       .i_addr (i_qh_rd ? rd_addr : wr_addr_r),
-      .i_wdata(wr_data_r),
+      .i_wdata(wr_data_fall_r),
       .o_rdata(o_qh_rd_data)
   );
 

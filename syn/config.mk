@@ -49,7 +49,8 @@ JMD_UTILIZATION_jmd_sqrd_job = 20
 # jmd_egress_store routes 256-bit write and read buses to four macros and
 # its output pick across them. At 40% its detailed routing was left with
 # thousands of violations, so it gets a larger die and a fixed macro
-# placement (syn/macros_egress_store.tcl).
+# placement in one row with a channel in front of each macro's pin edge
+# (syn/macros_egress_store.tcl).
 JMD_UTILIZATION_jmd_egress_store = 30
 export CORE_UTILIZATION ?= $(or $(JMD_UTILIZATION_$(JMD_DESIGN)),40)
 export PLACE_DENSITY ?= 0.60

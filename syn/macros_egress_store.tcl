@@ -1,16 +1,15 @@
 # Macro placement of jmd_egress_store
-# The four word RAMs stand in two columns against the left and right edges of
-# the core, the right column mirrored, so every macro's pin edge faces the
-# standard cells in the middle and the write and read buses cross only that
-# channel. The placer left narrow channels between macros that the power grid
-# could not repair.
+# Each fakeram7_256x256 has its 525 signal pins on its left edge. The four
+# word RAMs stand in one row along the bottom of the core, unmirrored, each
+# with a channel of its own in front of its pin edge, and the pick logic sits
+# above the row. Two facing columns brought all 2,100 pins into one channel,
+# and global routing overflowed there.
 set block [ord::get_db_block]
 set core [$block getCoreArea]
 set dbu [$block getDbUnitsPerMicron]
 set core_lx [expr { double([$core xMin]) / $dbu }]
 set core_ly [expr { double([$core yMin]) / $dbu }]
 set core_ux [expr { double([$core xMax]) / $dbu }]
-set core_uy [expr { double([$core yMax]) / $dbu }]
 
 set macros {}
 foreach inst [$block getInsts] {
@@ -23,19 +22,16 @@ if { [llength $macros] != 4 } {
   error "expected 4 macros in [$block getName], found [llength $macros]"
 }
 
-# Column places in the order bank 0 to 3
+# Channel widths
 set master [[$block findInst [lindex $macros 0]] getMaster]
 set width [expr { double([$master getWidth]) / $dbu }]
-set height [expr { double([$master getHeight]) / $dbu }]
-set right_x [expr { $core_ux - $width }]
-set top_y [expr { $core_uy - $height }]
-set places [list \
-  [list $core_lx $core_ly R0] \
-  [list $core_lx $top_y R0] \
-  [list $right_x $core_ly MY] \
-  [list $right_x $top_y MY]]
+set channel [expr { ($core_ux - $core_lx - 4 * $width) / 4 }]
+if { $channel < 10 } {
+  error "core of [$block getName] too narrow for four macro channels"
+}
 
-foreach name $macros place $places {
-  lassign $place x y orientation
-  place_macro -macro_name $name -location [list $x $y] -orientation $orientation
+set x [expr { $core_lx + $channel }]
+foreach name $macros {
+  place_macro -macro_name $name -location [list $x $core_ly] -orientation R0
+  set x [expr { $x + $width + $channel }]
 }
