@@ -191,7 +191,8 @@ module jmd_csr
       mod: MOD_QPSK,
       k: K_4,
       llr_scale: LLR_SCALE_RESET,
-      clamp: CLAMP_RESET
+      clamp: CLAMP_RESET,
+      apri: 1'b0
   };
 
   // CFG register layout

@@ -104,6 +104,28 @@ package jmd_pkg;
   localparam int EGR_AVAIL_W = 6;
   localparam int EGR_GRP_W = 5;
 
+  // A priori LLR buffer
+  localparam int APR_PAGE_WORDS = 16;
+  localparam int APR_WORDS = NUM_CTX * 128;
+  localparam int APR_PAGES = APR_WORDS / APR_PAGE_WORDS;
+  localparam int APR_RSV_PAGES = 6;
+  localparam int APR_SHARED_PAGES = APR_PAGES - NUM_CTX * APR_RSV_PAGES;
+  localparam int APR_PAGE_W = $clog2(APR_PAGES);
+  localparam int APR_ENDS = 4;  // block ends queued per context
+  localparam int APR_SLOTS = 128;  // delay RAM, one slot per frame
+  localparam int APR_CNT_W = 16;  // wrapping count of stored beats
+  localparam int APR_LLRS_W = 22;  // LLR count of an a priori block
+  localparam int APR_REC_W = LLR_PER_VEC * LLR_W;  // one vector's a priori LLRs
+
+  // Soft output with a priori LLRs
+  localparam int APR_D_W = 13;  // metric distance to entry 0, in LLR units
+  localparam int APR_D_MAX = 8191;
+  localparam int APR_P_W = 13;  // a priori penalty, at most 6096
+  localparam int APR_M_W = 14;  // a posteriori metric, at most 14287
+
+  // Cycles from jmd_sched o_rd_valid to jmd_soft i_valid, filled in at integration
+  localparam int APR_SOFT_DELAY = 0;
+
   // Rotation, shared by jmd_rot and its parts
   localparam int ROT_HALF_FEEDS = NR_MAX / 2;  // multipliers on one Q^H row
   localparam int ROT_PROD_W = Q_W + SAMPLE_W + 1;  // product component, LSB 2^-25
@@ -177,6 +199,7 @@ package jmd_pkg;
     kmode_e k;
     logic [LLR_SCALE_W-1:0] llr_scale;
     logic [CLAMP_W-1:0] clamp;
+    logic apri;
   } mode_t;
 
   // Tag that travels with every issued vector
@@ -191,6 +214,7 @@ package jmd_pkg;
     logic [NT_W-1:0] nt;
     mod_e mod;
     kmode_e k;
+    logic apri;
   } vec_tag_t;
 
   // One K-best survivor
