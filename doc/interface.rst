@@ -4,9 +4,11 @@ Juvisy-MUD interface specification
 Juvisy-MUD detects up to ``NT_MAX`` co-channel QAM streams received on up to
 ``NR_MAX`` feeds. Samples arrive on an AXI4-Stream, channel matrices and
 descriptors are read from memory through an AXI4 read master, and max-log LLRs
-leave on a second AXI4-Stream. Sixteen contexts share one instance. Each
-context has its own descriptor ring, configuration, buffer space and credits,
-and nothing one context does can stall another.
+leave on a second AXI4-Stream. A block can be detected again with a priori
+LLRs from the channel decoder, which arrive on a third AXI4-Stream, so the
+detector can take part in iterative detection and decoding. Sixteen contexts
+share one instance. Each context has its own descriptor ring, configuration,
+buffer space and credits, and nothing one context does can stall another.
 
 This document is everything that is visible at the ports and registers. It is
 written so that the reference model and the tests can be built from it
@@ -28,6 +30,7 @@ K_MAX          16         8
 NUM_LEVELS     16         8
 sample words   2048       512
 egress words   1024       1024
+a priori words 2048       512
 ============== ========== =============
 
 The capabilities register reports these values.
@@ -39,20 +42,24 @@ There is one clock (``i_clk``, 400 MHz) and one synchronous active-low reset
 (``i_rst_n``). While ``i_rst_n`` is low every port refuses transfers:
 ``o_smp_tready``, ``o_m_arvalid``, ``o_m_rready``, ``o_s_awready``,
 ``o_s_wready``, ``o_s_arready``, ``o_s_bvalid``, ``o_s_rvalid``,
-``o_llr_tvalid``, ``o_scr_valid``, ``o_lab_valid``, ``o_irq`` and
-``o_active`` are low. The ready outputs rise in the first cycle in which
-``i_rst_n`` is high, so a transfer offered in that cycle is accepted.
-``o_active`` is a register that rises one cycle later.
+``o_llr_tvalid``, ``o_scr_valid``, ``o_lab_valid``, ``o_apr_tready``,
+``o_acr_valid``, ``o_irq`` and ``o_active`` are low. The ready outputs rise
+in the first cycle in which ``i_rst_n`` is high, so a transfer offered in
+that cycle is accepted. ``o_active`` is a register that rises one cycle
+later.
 
 A global reset returns every register to its reset value, every context to
-DISABLED, and forgets all sample and LLR credits. The neighbours must follow
-``o_active``:
+DISABLED, and forgets all sample, a priori and LLR credits. The neighbours
+must follow ``o_active``:
 
 * The channelizer treats ``o_active`` low as a clear of every context's sample
   credits.
 * Each LLR sink treats ``o_active`` low as an abort of its open block and as a
   return of all credits it had granted, and grants its credits afresh once
   ``o_active`` is high again.
+* The decoder treats ``o_active`` low as a clear of every context's a priori
+  credits and as the end of every a priori block it has sent, complete or
+  not. The block keeps no a priori LLRs across the reset.
 * Read data for reads issued before a global reset would be taken as data for
   new reads with the same ID. Software therefore sets ``CTRL.QUIESCE`` and
   waits for ``STATUS.QUIESCED`` before it asserts the global reset, unless the
@@ -238,7 +245,8 @@ bits      field
 39:0      channel block byte address, a multiple of 16
 63:40     must be 0
 79:64     block length in vectors, 1 to 65535
-127:80    must be 0
+80        A PRIORI: the block takes a priori LLRs (see `A priori stream`_)
+127:81    must be 0
 ========= ==============================================================
 
 A descriptor with length 0, an unaligned address or a nonzero reserved field
@@ -342,6 +350,146 @@ again. No credit is spent on a discarded beat. The sink discards any block it
 has opened for the context, since that block will never end, and returns
 credits for the discarded beats as it normally would.
 
+A priori stream
+---------------
+
+=============== ====== === ===========================================================
+port            width  dir meaning
+=============== ====== === ===========================================================
+i_apr_tvalid    1      in  beat valid
+o_apr_tready    1      out high in every cycle outside the global reset
+i_apr_tdata     128    in  sixteen 8-bit a priori LLRs, LLR ``n`` of the beat in bits 8n+7:8n
+i_apr_tkeep     16     in  read on a ``TLAST`` beat only: ones from bit 0 cover its LLRs
+i_apr_tdest     CTX_W  in  context
+i_apr_tlast     1      in  last beat of a block's a priori LLRs
+=============== ====== === ===========================================================
+
+The decoder sends the a priori LLRs of a block in the order and packing of
+the LLR stream. A vector has ``Nt x 2 x b`` of them, stream 0 to ``Nt-1`` in
+user order, and within a stream the in-phase bits, most significant first,
+then the quadrature bits. A block's LLRs are packed into beats without gaps,
+and its last beat carries ``TLAST``. An a priori LLR is signed, in the units
+of the output LLRs (natural-log units times ``LLR_SCALE``), and positive when
+the bit is more likely 0. A value of -128 is read as -127. On a ``TLAST``
+beat, ``TKEEP`` has ones from bit 0 up, one for each byte that holds an LLR,
+and the other bytes are ignored. On every other beat all sixteen bytes are
+LLRs and ``TKEEP`` is not looked at.
+
+Beats of different contexts may interleave freely, and each context's beats
+are taken in order. A beat is stored if its context is RUNNING or DRAINING
+and holds at least one a priori credit when the beat is accepted, and the
+credit is consumed in that cycle. Otherwise the beat is dropped and counted in
+the context's ``STAT_APR_DROP``. A dropped beat belongs to no block, so a block
+that loses a beat ends short, and a dropped ``TLAST`` beat ends no block. The
+stored beats before it then run on into the next block.
+
+Pairing and length
+~~~~~~~~~~~~~~~~~~
+
+A block whose descriptor has A PRIORI set is a flagged block. The flagged
+blocks of a context pair in order with the a priori blocks that the decoder
+sends for that context, so the first flagged block after ``ENABLE`` takes the
+first a priori block, and so on. Blocks without the flag read no a priori
+LLRs, do not pair, and are detected as if every a priori LLR were 0, which
+gives exactly the LLRs of a block detected without this input. Flagged and
+unflagged blocks can be mixed in one context, and the mode can change between
+them, since each block uses the mode bound to its descriptor.
+
+A flagged block of ``L`` vectors in a mode with ``Nt`` streams and ``b`` bits
+per real dimension (1, 2 or 3 for QPSK, 16QAM and 64QAM) needs
+``N = L x Nt x 2 x b`` LLRs, which take ``ceil(N / 16)`` beats. Vector ``v``
+of the block uses LLRs ``v x Nt x 2 x b`` up to ``(v + 1) x Nt x 2 x b - 1``
+of the block's LLRs. A full group of 16 vectors is exactly ``Nt x 2 x b``
+beats, so only the last group of a block can end inside a beat. The length of
+an a priori block is ``16 (B - 1) + k`` LLRs, where ``B`` is the number of its
+stored beats and ``k`` the number of ones in the ``TKEEP`` of its ``TLAST``
+beat. A ``TKEEP`` of zero counts as 16, so every stored beat is counted.
+
+=============== ======= ===== ===== ==========================
+mode            vectors LLRs  beats ``TKEEP`` of the last beat
+=============== ======= ===== ===== ==========================
+Nt 3, QPSK      100     600   38    0x00FF (8 LLRs)
+Nt 3, QPSK      101     606   38    0x3FFF (14 LLRs)
+Nt 2, QPSK      1       4     1     0x000F
+Nt 2, 16QAM     50      400   25    0xFFFF
+Nt 8, 64QAM     16      768   48    0xFFFF
+=============== ======= ===== ===== ==========================
+
+A group of a flagged block is issued only once all of its a priori LLRs are
+stored, and the block's last group only once its a priori block has ended
+with exactly ``N`` LLRs. A decoder that withholds a priori LLRs or credits
+therefore holds back its own context alone, and the other contexts keep
+their rate.
+
+An a priori block of the wrong length faults the context with
+``FAULT.APRI_ERR``. The length is checked once the flagged block comes up for
+issue, that is, once the groups ahead of it have been issued and its channel
+is ready, as for ``FAULT.LEN_ERR``:
+
+* An a priori block that has already ended with a length other than ``N``
+  faults the context then. One that ends later with a wrong length faults it
+  before the block's next group is issued.
+* An a priori block that has not ended faults the context as soon as more
+  than ``ceil(N / 16)`` of its beats are stored.
+
+With the issue rule above, no vector is issued beyond the a priori LLRs
+received, and a block whose a priori block ends short faults the context when
+that end arrives or when the block comes up for issue, whichever is later.
+Only stored beats count, so an a priori block that loses a beat to a drop is
+short by 16 LLRs or more and faults the context.
+
+A context keeps the ends of at most four a priori blocks. An end is kept
+from the cycle in which the block's ``TLAST`` beat is stored until the last
+group of the flagged block it pairs with is issued. The decoder can therefore
+send at most four complete a priori blocks ahead of detection, counting the
+one of the block being issued, and the ``TLAST`` beat of a fifth faults the
+context with ``FAULT.APRI_ERR``.
+
+A priori credits
+~~~~~~~~~~~~~~~~
+
+=============== ======== === ==============================================
+port            width    dir meaning
+=============== ======== === ==============================================
+o_acr_valid     1        out one a priori credit message this cycle
+o_acr_ctx       CTX_W    out context
+o_acr_count     8        out credits granted (1 to 255), 0 when clearing
+o_acr_clear     1        out with ``o_acr_valid``: the context's a priori credits are cleared
+=============== ======== === ==============================================
+
+One credit is one beat, and a priori space is held in pages of 32 beats. The
+credits follow the rules of the sample credits. When a context is enabled it
+is granted its reserve of 6 pages (192 credits). A context whose unspent
+credit falls below one page (32 credits) is granted a shared page when it
+holds fewer shared a priori pages than its ceiling (``APR_CEIL``) and a
+shared page is free. Pages freed after read-out refill the context's reserve
+first and are credited back, and the others return to the shared pool.
+Credits that fall due for a context while an earlier grant for it is still
+waiting to be sent are added to that grant. The sum of a context's unspent
+credits and stored beats never exceeds the space it holds, so a decoder that
+sends only with credit never loses a beat. The exact cycle of a credit
+message is free. At a context reset or at the end of a drain the block sends
+a clear for that context, and no further a priori credit for it until it is
+enabled again.
+
+A beat is read out when the vector that uses its last LLR is issued, and
+the last beat of a block when the block's last vector is issued. A page
+returns once all 32 of its beats have been read out, long before the
+vectors' LLRs leave the block. Once every stored beat of a context has been
+read out, its unspent credit is its reserve less the beats in its open page,
+which is 161 to 192 credits. For example, a context that has stored 100
+beats since its enable holds 188.
+
+A context flagged at Nt 8, 64QAM and issued one vector a frame uses 0.75
+beats a cycle. On its reserve alone it keeps that rate only while its
+decoder answers freed pages quickly. Of the 192 beats, one group (48 beats)
+is being read out and the next group must be stored ahead so that it can
+issue as the current one ends, which leaves 96 beats, or 128 cycles at 0.75
+beats a cycle. The credits of a page must therefore come back as stored beats
+within about 130 cycles of the read-out of its last beat, counting the credit
+message, the decoder's own delay and the beats' transit. Each shared page
+adds 32 beats, about 43 cycles, to that round trip.
+
 AXI4-Lite registers
 -------------------
 
@@ -377,7 +525,7 @@ other than ``4'hF`` is ignored. Bits outside a register's fields read 0 and
 ignore writes, and write-only registers read 0. The two low address bits are
 not decoded, so an access off a word boundary reaches the register that holds
 the addressed byte (a read of 0x002 returns ``ID``). The unmapped addresses
-are the global offsets 0x018 to 0x0FF, the context offsets 0x6C to 0x7C, and
+are the global offsets 0x018 to 0x0FF, the context offsets 0x78 to 0x7C, and
 every address from ``0x100 + 0x80 NUM_CTX`` up (0x900 in the full build and
 0x300 in the reduced build). A write is performed in the cycle after the later
 of its address and data has been accepted, or, if the previous write's
@@ -396,11 +544,11 @@ Global registers
 offset  name         type fields
 ======= ============ ==== ========================================================
 0x000   ID           RO   0x4A4D4401
-0x004   CAPS         RO   [4:0] NUM_CTX, [12:8] NR_MAX, [19:16] NT_MAX, [28:24] K_MAX
+0x004   CAPS         RO   [4:0] NUM_CTX, [12:8] NR_MAX, [19:16] NT_MAX, [28:24] K_MAX, [31] APRI
 0x008   CTRL         RW   [0] QUIESCE: no new AXI reads are issued
 0x00C   STATUS       RO   [0] QUIESCED: QUIESCE set and no read outstanding
 0x010   IRQ_STATUS   RO   bit c: context c has an enabled event set
-0x014   POOLS        RO   [7:0] sample pages, [23:16] egress pages
+0x014   POOLS        RO   [7:0] sample pages, [15:8] free a priori pages, [23:16] egress pages
 ======= ============ ==== ========================================================
 
 ``CTRL.QUIESCE`` stops the read master from taking new reads from the cycle
@@ -419,52 +567,61 @@ Context ``c`` has its registers at ``0x100 + 0x80 c``. Fields marked "while
 disabled" are written only while the context is DISABLED, and a write to them
 in any other state is ignored.
 
-======= ============ ==== =============================================================
-offset  name         type fields
-======= ============ ==== =============================================================
-0x00    CFG          RW   shadow: [4:0] NR, [11:8] NT, [13:12] MOD, [17:16] K, [31:24] LLR_SCALE
-0x04    CFG_CLAMP    RW   shadow: [6:0] CLAMP
-0x08    CFG_COMMIT   WO   write 1 to bit 0 to commit the shadow
-0x0C    CFG_STATUS   RO   [0] PENDING, [31:16] PENDING_IDX
-0x10    CFG_ACTIVE   RO   the configuration in force, CFG layout
-0x14    CFG_ACT_CLMP RO   clamp in force
-0x18    WEIGHT       RW   [4:0] weight 1 to 16 (default 1)
-0x1C    RATE         RW   [7:0] committed share, [23:16] ceiling share, in 1/256 of slots (see `Shares`_)
-0x20    SMP_CEIL     RW   while disabled: [7:0] shared sample pages (default: half the shared pool)
-0x24    EGR_RSV      RW   while disabled: [7:0] reserve pages (default 3), [23:16] shared ceiling pages (default half the shared pool)
-0x28    RING_BASE_LO RW   while disabled: [31:4] of the ring base
-0x2C    RING_BASE_HI RW   while disabled: [7:0] bits 39:32 of the ring base
-0x30    RING_SIZE    RW   while disabled: [3:0] log2 of the entry count, 1 to 12 (default 4)
-0x34    RING_PROD    RW   [15:0] producer index (doorbell)
-0x38    RING_CONS    RO   [15:0] consumer index
-0x3C    AXI_LIMIT    RW   [3:0] outstanding reads, 1 to 8 (default 2)
-0x40    CTX_CMD      WO   [0] ENABLE, [1] DRAIN, [2] RESET
-0x44    CTX_STATE    RO   [2:0] state, [11:8] epoch
-0x48    FAULT        RO   [0] AXI_ERR, [1] DESC_ERR, [2] RING_ERR, [3] LEN_ERR
-0x4C    EVENT        W1C  [0] FAULT, [1] RESET_DONE, [2] DRAIN_DONE, [3] CFG_ERR, [4] CFG_BUSY, [5] RSV_ERR, [6] RATE_ERR
-0x50    EVENT_EN     RW   enables of the EVENT bits
-0x54    STAT_VEC     RO   vectors detected
-0x58    STAT_BLK     RO   blocks whose last LLR beat has left
-0x5C    STAT_DROP    RO   vectors dropped for lack of credit
-0x60    STAT_PROTO   RO   sample protocol errors
-0x64    STAT_QR      RO   QR jobs completed
-0x68    STAT_CLR     WO   write 1 to bit 0 to clear the context's statistics
-======= ============ ==== =============================================================
+======= ============= ==== =============================================================
+offset  name          type fields
+======= ============= ==== =============================================================
+0x00    CFG           RW   shadow: [4:0] NR, [11:8] NT, [13:12] MOD, [17:16] K, [31:24] LLR_SCALE
+0x04    CFG_CLAMP     RW   shadow: [6:0] CLAMP
+0x08    CFG_COMMIT    WO   write 1 to bit 0 to commit the shadow
+0x0C    CFG_STATUS    RO   [0] PENDING, [31:16] PENDING_IDX
+0x10    CFG_ACTIVE    RO   the configuration in force, CFG layout
+0x14    CFG_ACT_CLMP  RO   clamp in force
+0x18    WEIGHT        RW   [4:0] weight 1 to 16 (default 1)
+0x1C    RATE          RW   [7:0] committed share, [23:16] ceiling share, in 1/256 of slots (see `Shares`_)
+0x20    SMP_CEIL      RW   while disabled: [7:0] shared sample pages (default: half the shared pool)
+0x24    EGR_RSV       RW   while disabled: [7:0] reserve pages (default 3), [23:16] shared ceiling pages (default half the shared pool)
+0x28    RING_BASE_LO  RW   while disabled: [31:4] of the ring base
+0x2C    RING_BASE_HI  RW   while disabled: [7:0] bits 39:32 of the ring base
+0x30    RING_SIZE     RW   while disabled: [3:0] log2 of the entry count, 1 to 12 (default 4)
+0x34    RING_PROD     RW   [15:0] producer index (doorbell)
+0x38    RING_CONS     RO   [15:0] consumer index
+0x3C    AXI_LIMIT     RW   [3:0] outstanding reads, 1 to 8 (default 2)
+0x40    CTX_CMD       WO   [0] ENABLE, [1] DRAIN, [2] RESET
+0x44    CTX_STATE     RO   [2:0] state, [11:8] epoch
+0x48    FAULT         RO   [0] AXI_ERR, [1] DESC_ERR, [2] RING_ERR, [3] LEN_ERR, [4] APRI_ERR
+0x4C    EVENT         W1C  [0] FAULT, [1] RESET_DONE, [2] DRAIN_DONE, [3] CFG_ERR, [4] CFG_BUSY, [5] RSV_ERR, [6] RATE_ERR
+0x50    EVENT_EN      RW   enables of the EVENT bits
+0x54    STAT_VEC      RO   vectors detected
+0x58    STAT_BLK      RO   blocks whose last LLR beat has left
+0x5C    STAT_DROP     RO   vectors dropped for lack of credit
+0x60    STAT_PROTO    RO   sample protocol errors
+0x64    STAT_QR       RO   QR jobs completed
+0x68    STAT_CLR      WO   write 1 to bit 0 to clear the context's statistics
+0x6C    APR_CEIL      RW   while disabled: [7:0] shared a priori pages (default half the shared pool)
+0x70    STAT_APR_DROP RO   a priori beats dropped
+0x74    STAT_APR_LEN  RO   a priori length errors
+======= ============= ==== =============================================================
 
 Reset values: CFG and CFG_ACTIVE are NR 4, NT 2, QPSK, K 4, LLR_SCALE 16,
 and CLAMP is 127. The default ``SMP_CEIL`` is 32 pages (8 in the reduced
-build) and the default egress ceiling is 8 pages (26 in the reduced build).
+build), the default egress ceiling is 8 pages (26 in the reduced build) and
+the default ``APR_CEIL`` is 16 pages (4 in the reduced build).
 Everything not listed with a default is 0. A write of ``WEIGHT``,
 ``RING_SIZE`` or ``AXI_LIMIT`` outside the range given in the table is
 ignored.
 ``PENDING_IDX`` reads 0 while ``PENDING`` is 0. ``POOLS[7:0]`` is the number
 of shared sample pages and ``POOLS[23:16]`` the egress pages that no reserve
-holds. ``SMP_CEIL`` and the ceiling of ``EGR_RSV`` take any value from 0 to
-255, and a ceiling above the shared pool is limited by the shared pages that
-are free.
+holds. ``POOLS[15:8]`` is the number of shared a priori pages that no context
+holds at the moment, 32 (8 in the reduced build) when none is held.
+``CAPS.APRI`` is 1 in both builds. ``SMP_CEIL``, ``APR_CEIL`` and the ceiling
+of ``EGR_RSV`` take any value from 0 to 255, and a ceiling above the shared
+pool is limited by the shared pages that are free.
 
 The statistics count in every context state, so a vector sent to a DISABLED
-context counts in its ``STAT_DROP``. A counter wraps from 2^32 - 1 to 0.
+context counts in its ``STAT_DROP`` and an a priori beat sent to it in its
+``STAT_APR_DROP``. ``STAT_APR_DROP`` counts every a priori beat that is not
+stored. ``STAT_APR_LEN`` counts each cause of ``FAULT.APRI_ERR``, a length
+mismatch or a fifth block end, so two causes in one cycle count two. A counter wraps from 2^32 - 1 to 0.
 ``STAT_BLK`` counts a block from the third cycle after the one in which its
 ``TLAST`` beat is accepted, so a read whose address is accepted two cycles
 after that beat or later returns it.
@@ -509,10 +666,11 @@ state   meaning
 4       FAULTED: stopped after an error until software resets the context
 ======= ======================================================================
 
-``ENABLE`` moves DISABLED to RUNNING and grants the sample reserve. ``DRAIN``
-moves RUNNING to DRAINING. The drain completes when every block whose QR was
-started has left the LLR stream, no AXI read of the context is outstanding
-and every descriptor read before the ``DRAIN`` has been checked.
+``ENABLE`` moves DISABLED to RUNNING and grants the sample and a priori
+reserves. ``DRAIN`` moves RUNNING to DRAINING. The drain completes when every
+block whose QR was started has left the LLR stream, no AXI read of the
+context is outstanding and every descriptor read before the ``DRAIN`` has
+been checked.
 ``RESET`` moves any state to RESETTING and
 increments the epoch, so work in flight is discarded. A ``RESET`` while
 RESETTING increments the epoch again but does not restart the reset, and one
@@ -523,9 +681,9 @@ judged against the state, so the write enables a DISABLED context and drains
 a RUNNING one. A reset completes when
 nothing of the context remains in the AXI trackers, the QR engine or the
 pipeline. At the completion of a drain or a reset the block first frees the
-context's sample and egress space and sends a sample-credit clear and an LLR
-abort. Once those have been sent, a few cycles later, it returns the context to
-DISABLED with ``EVENT.DRAIN_DONE`` or ``EVENT.RESET_DONE``. A ``RESET`` that
+context's sample, a priori and egress space and sends a sample-credit clear,
+an a priori credit clear and an LLR abort, in any order. Once those have
+been sent, a few cycles later, it returns the context to DISABLED with ``EVENT.DRAIN_DONE`` or ``EVENT.RESET_DONE``. A ``RESET`` that
 reaches a DRAINING context after the drain has freed its space starts a full
 reset, which frees the space again, so the neighbours can see a second clear
 and a second abort for the context. The context then ends with
@@ -547,6 +705,20 @@ Only the faulted context stops. Its issue stops at once, even
 inside a group. LLR words that were already packed still leave as credits
 allow, so the context's stream can end inside a block without ``TLAST``. The
 LLR abort at the completion of its reset closes that block.
+
+The a priori state of a context is emptied at the completion of a drain or a
+reset, when its space is freed. Every a priori LLR the context holds is
+discarded, whether its block has ended or not, together with its block ends
+and credits. The decoder treats the a priori credit clear as the end of every
+a priori block it has sent for the context, so a block left behind can never
+pair with a later one. For example, a drain that finds flagged blocks A and
+B read ahead processes A, only checks B, and discards B's a priori block,
+which may be stored already. After the next ``ENABLE``, the first flagged
+block pairs with the first a priori block sent after the clear. A drain
+finishes a flagged block only once its a priori LLRs have arrived, as it
+does for samples, so a decoder that never sends them holds the drain until
+software resets the context. A global reset empties the a priori state of
+every context (see `Clock and reset`_).
 
 Shares
 ~~~~~~
@@ -686,6 +858,18 @@ CTX_CMD written in the cycle before the state changes          judged against th
 EGR_RSV write while a commit is pending                        checked against the larger of the
                                                                minimums of the configuration in
                                                                force and the pending one
+A priori ``TLAST`` beat that finds four block ends, in the     the end leaves first, so the new end
+cycle the oldest one's block issues its last group             is kept and nothing faults
+A priori beat in the cycle its context's drain or reset        the beat is dropped and counts in
+empties the a priori state                                     ``STAT_APR_DROP``, and the clear
+                                                               takes its credit
+A priori beats of several contexts in consecutive cycles       all are stored, whatever the order
+                                                               and the contexts
+Length mismatch and fifth block end in one cycle               one fault, both count in
+                                                               ``STAT_APR_LEN``
+APRI_ERR and LEN_ERR raised in one cycle                       both cause bits set, one event
+Sample-credit clear and a priori credit clear of one context   both are sent, each on its own
+                                                               sideband, in any order
 ============================================================== ======================================
 
 Arithmetic
@@ -792,3 +976,43 @@ The scale is ``scale_m = ((yv yv) >> 14) LLR_SCALE`` and
 the magnitude is ``min(RND((d_c - d_0) scale_m, scale_s), 127)``. Without one
 it is ``CLAMP``. The LLR is the magnitude when the decision's bit is 0 and its
 negative when the bit is 1.
+
+Soft output with a priori LLRs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every block is detected with a priori LLRs ``L_A,j``, for ``j`` from 0 to
+``2 Nt b - 1`` in output order. They are the vector's LLRs from the a priori
+stream for a flagged block, with -128 read as -127, and 0 for a block without
+the flag. The list from the search does not change. The a priori LLRs
+re-order it before the counter-hypotheses are found, in the manner of a list
+sphere detector.
+
+The list is taken in its merge order, entries ``i`` from 0 to ``K-1`` with
+metric ``d_i`` and invalid entries last, and ``x_i,j`` is bit ``j`` of entry
+``i``, formed as in the previous section (Gray code of the PAM index, sorted
+stream ``k`` giving user ``p[k]``). For every valid entry:
+
+1. ``D_i = min(RND((d_i - d_0) scale_m, scale_s), 8191)``, 13 bits unsigned,
+   with the product and rounding of the LLR magnitude above.
+2. ``p_i`` is the sum over ``j`` of ``max(0, L_A,j)`` where ``x_i,j = 1`` and
+   of ``max(0, -L_A,j)`` where ``x_i,j = 0``. It is at most
+   ``48 x 127 = 6096`` (13 bits).
+3. ``m_i = D_i + p_i``, at most 14,287 (14 bits).
+
+The valid entries are sorted by ``(m_i, i)`` in ascending order, so equal
+metrics keep the merge order, and the invalid entries stay after them. The
+first entry ``e`` of the new order is the decision. For bit ``j``, the
+counter-hypothesis is the first valid entry ``c`` in the new order whose bit
+differs from ``x_e,j``. With one, ``L_D = m_c - m_e`` when ``x_e,j = 0`` and
+``L_D = m_e - m_c`` when ``x_e,j = 1``, and the output LLR is the extrinsic
+``SAT(L_D - L_A,j, 8)``, from -127 to 127. Without one, the output is
+``CLAMP`` when ``x_e,j = 0`` and ``-CLAMP`` when it is 1, with no
+subtraction.
+
+With every ``L_A,j`` at 0, ``p_i`` is 0, the new order is the merge order and
+``D_0`` is 0, so every output LLR equals the one of the previous section bit
+for bit. In max-log arithmetic ``L_D - L_A,j`` is exactly the extrinsic LLR,
+because bit ``j``'s own a priori term is the same for every entry on one side
+of the bit. Note that a candidate favoured only by the a priori LLRs cannot
+enter the list, since the search uses the channel metric alone. Strong a
+priori LLRs therefore give more bits without a counter-hypothesis.
