@@ -113,11 +113,22 @@ jmd_sched
    input  logic [7:0]         i_ceil [NUM_CTX],
    output logic               o_len_fault,
    output logic [CTX_W-1:0]   o_len_fault_ctx,
-   output logic [NUM_CTX-1:0] o_ctx_busy         // a group of the context is being issued
+   output logic [NUM_CTX-1:0] o_ctx_busy,        // a group of the context is being issued
+   // a priori LLRs
+   input  logic [APR_CNT_W-1:0]  i_apr_stored [NUM_CTX],   // wrapping count of stored beats
+   input  logic [NUM_CTX-1:0]    i_apr_end_valid,          // head of the block-end queue
+   input  logic [APR_LLRS_W-1:0] i_apr_end_llrs [NUM_CTX],
+   output logic                  o_apr_pop,                // with the take of a block's last group
+   output logic [CTX_W-1:0]      o_apr_pop_ctx,
+   output logic                  o_apr_fault,              // APRI_ERR, length mismatch
+   output logic [CTX_W-1:0]      o_apr_fault_ctx
 
 A group is eligible when the context is RUNNING or DRAINING, its head group is
 valid, the bank of its block (``seq`` mod 2) is READY with a matching
-sequence number, and the egress can take the group's words. The scheduler
+sequence number, the egress can take the group's words and, for a flagged
+block, its a priori LLRs are stored (see `A priori check`_). The flag is
+``bank_info_t.mode.apri`` and goes into ``o_rd_tag.apri`` of every vector of
+the block. The scheduler
 counts issued blocks per context to know ``seq``. It checks the block length
 against ``bank_info_t.len`` and raises ``o_len_fault`` instead of issuing
 past it. A QR job is granted when ``i_qr_ready`` is high, no grant was made in
@@ -198,6 +209,105 @@ The following rules complete the ones in the interface specification.
 * ``o_ctx_busy[c]`` is high from the cycle after the flush until the credit
   clear has been sent and the context's pages are back in the pool.
 
+jmd_apri
+--------
+
+.. code-block:: systemverilog
+
+   input  logic                    i_apr_tvalid,
+   output logic                    o_apr_tready,
+   input  logic [LLR_DATA_W-1:0]   i_apr_tdata,
+   input  logic [LLR_PER_BEAT-1:0] i_apr_tkeep,
+   input  logic [CTX_W-1:0]        i_apr_tdest,
+   input  logic                    i_apr_tlast,
+   output logic                    o_acr_valid,
+   output logic [CTX_W-1:0]        o_acr_ctx,
+   output logic [CREDIT_W-1:0]     o_acr_count,
+   output logic                    o_acr_clear,
+   // scheduler
+   output logic [APR_CNT_W-1:0]    o_stored [NUM_CTX],  // beats stored, wrapping
+   output logic [NUM_CTX-1:0]      o_end_valid,         // head of the block-end queue
+   output logic [APR_LLRS_W-1:0]   o_end_llrs [NUM_CTX],
+   input  logic                    i_pop,
+   input  logic [CTX_W-1:0]        i_pop_ctx,
+   input  logic                    i_rd_valid,          // = sched o_rd_valid
+   input  vec_tag_t                i_rd_tag,
+   // soft output
+   output logic                    o_soft_valid,        // with jmd_soft i_valid
+   output logic [LLR_PER_VEC-1:0][LLR_W-1:0] o_soft_llr,
+   // contexts
+   input  ctx_state_e              i_ctx_state [NUM_CTX],
+   input  logic [NUM_CTX-1:0]      i_ctx_enable,        // pulse: grant the reserve
+   input  logic [NUM_CTX-1:0]      i_ctx_flush,         // pulse: free everything, send a clear
+   output logic [NUM_CTX-1:0]      o_ctx_busy,          // flush in progress
+   input  logic [7:0]              i_apr_ceil [NUM_CTX],
+   output logic [7:0]              o_free_pages,        // shared pages no context holds
+   output logic                    o_fault,             // fifth block end
+   output logic [CTX_W-1:0]        o_fault_ctx,
+   output logic                    o_stat_drop,
+   output logic [CTX_W-1:0]        o_stat_ctx
+
+``jmd_apri`` stores the a priori LLRs and hands each issued vector its share
+of them, in step with ``jmd_soft``. It faces ``jmd_ctx`` and ``jmd_csr`` as
+``jmd_ingress`` does, with the state, enable, flush, ceiling and busy ports
+of the same meaning, and its own drops on ``o_stat_drop``.
+
+Each context's stored beats form one stream in beat order over a chain of
+16-word pages (32 beats) from a shared free map of ``APR_PAGES`` pages. The
+first beat of a word is its low 128 bits. A block's beats start on a fresh
+beat, not a fresh word, so a word can hold the last beat of one block and the
+first of the next. The a priori RAM (``APR_WORDS`` x 256 bits, one-port
+256 x 256 macros behind ``jmd_ram_sp``) is written on even cycles and read
+on odd cycles, and only whole words of one context are written, because the
+macros have no write mask. A 128-bit pairing register per context holds the
+first beat of a word until the second comes. Words of several contexts can
+complete in consecutive cycles, for example when sixteen contexts send their
+first beats before their second ones, so completed words wait in a write
+queue for their even cycle. Since every word takes two beats and at most one
+beat arrives a cycle, the queue never holds more than ``NUM_CTX/2 + 1``
+words.
+
+``o_stored[c]`` counts every stored beat of context ``c``, modulo 2^16,
+including a beat held in the pairing register and the beats of a word that
+waits in the write queue. The read-out takes such beats from the register or
+the queue, since the scheduler may claim them at once. The count includes a
+beat from the second cycle after it is accepted at the latest. A stored
+``TLAST`` beat pushes ``16 (B - 1) + k`` on the context's queue of
+``APR_ENDS`` block ends (``B`` beats since the previous stored ``TLAST``,
+``k`` the ones of its ``TKEEP``, 16 for none). A push that finds the queue full
+after that cycle's pop raises ``o_fault`` for the context instead.
+``o_end_valid`` and ``o_end_llrs`` show the head of the queue from registers
+and show the next end from the cycle after ``i_pop``. A pop of an empty queue
+is a design error and is asserted against.
+
+For every ``i_rd_valid`` whose tag has ``apri`` set, the read-out cuts the
+vector's ``Nt x 2 x b`` bytes from the context's stream at its read position
+and advances the position by that many. On a vector with ``blk_last`` it then
+rounds the position up to the next beat. A full group is a whole number of
+words, so a group starts at byte 0 or 16 of a word, and by keeping the word it
+read last the byte gearbox needs at most two new words for a vector, which
+the two odd cycles of a frame carry. A page is freed once its last byte has
+been read, and its credits are sent as the interface specification gives.
+The record (``APR_REC_W`` bits, zero above the vector's LLRs and all zero for
+a vector without ``apri``) is written into a delay RAM of ``APR_SLOTS`` slots
+indexed by the frame count, and read out so that ``o_soft_valid`` and
+``o_soft_llr`` leave exactly ``APR_SOFT_DELAY`` cycles after the
+``i_rd_valid`` of the vector. ``APR_SOFT_DELAY`` equals the latency from
+``jmd_sched``'s ``o_rd_valid`` to ``jmd_soft``'s ``i_valid``, so the record
+meets its vector. The 128 slots cover 512 cycles, well over that latency.
+
+A beat is stored when its context is RUNNING or DRAINING with an a priori
+credit. Otherwise it raises ``o_stat_drop``, one pulse per beat. A flush
+frees the context's pages, empties its pairing register and block-end queue,
+drops its words that still wait in the write queue, sets ``o_stored`` to 0
+and sends ``o_acr_clear``. A beat of the context accepted in the flush cycle
+is dropped and counted. ``o_ctx_busy[c]`` is high from the cycle after the
+flush until the clear has been sent and the pages are back in the pool. The
+credit rules are those of ``jmd_ingress`` with 32 beats a page and a reserve
+of ``APR_RSV_PAGES`` pages (192 credits), and the shared pages are granted
+only between a context's enable and its flush. ``o_free_pages`` is the number
+of shared pages that no context holds, ``APR_SHARED_PAGES`` when none is held.
+
 jmd_jobq
 --------
 
@@ -245,7 +355,9 @@ jmd_jobq
 Each context has a channel buffer of ``HBUF_BEATS`` beats. As soon as a
 descriptor is read, its channel block is fetched into the buffer, and the job
 is offered (``o_job_valid``) when the whole block has arrived. The job carries
-the mode bound at the descriptor read, the context epoch, its sequence number
+the mode bound at the descriptor read, with ``mode.apri`` taken from
+descriptor bit 80 (``i_cfg_active`` and ``i_cfg_pending`` always have it
+clear, and bits 127:81 are the reserved field that is checked), the context epoch, its sequence number
 (descriptors counted from 0 after enable) and ``bank = seq[0]``. The offer
 follows the context state with one cycle of delay, so it rises in the
 second RUNNING cycle and can stay high for one cycle after the context has
@@ -754,6 +866,8 @@ jmd_soft
    input  logic                  i_valid,
    input  vec_tag_t              i_tag,
    input  surv_t [K_PER_CYCLE-1:0] i_surv,
+   input  logic                  i_apr_valid,      // from jmd_apri, with i_valid
+   input  logic [LLR_PER_VEC-1:0][LLR_W-1:0] i_apr_llr,
    output logic                  o_soft_rd,
    output logic [CTX_W-1:0]      o_soft_rd_ctx,
    output logic                  o_soft_rd_bank,
@@ -771,7 +885,21 @@ to the decision waits one cycle for the scale to arrive. The valid survivors
 must be sorted by metric, as the level chain delivers them, since the distance
 of a counter-hypothesis to the decision is taken as unsigned. Only ``perm[k]``
 for ``k < Nt`` is used, and a user that none of them names gets zero LLRs. The
-latency is exactly 9 cycles.
+latency is exactly 9 cycles without the a priori arithmetic.
+
+``i_apr_llr[n]`` is the a priori LLR ``n`` of the vector in output order, the
+order of ``o_vec.llr``, and arrives in the cycle of ``i_valid`` together with
+``i_apr_valid``, which is high for every vector. It is zero for a vector of a
+block without the flag and above ``Nt x 2 x b``. ``jmd_soft`` permutes it to
+sorted-stream order with ``perm`` once the soft store has answered, and
+applies the arithmetic of the interface specification (soft output with a
+priori LLRs). The re-sort of 16 entries is 10 compare-exchange stages, two or
+three a cycle, and ``p_i`` can be formed from the symbols of each real level
+while the distance is scaled. The added cycles make the latency longer than
+9, and the whole path from group issue to the last LLR beat must stay within
+400 cycles at K 16, which leaves about 30 cycles to the soft output. An
+``i_apr_valid`` that differs from ``i_valid`` is a design error and is
+asserted against.
 
 jmd_egress
 ----------
@@ -897,11 +1025,16 @@ jmd_ctx
    input  logic [3:0]            i_fault_cause,
    input  logic                  i_len_fault,
    input  logic [CTX_W-1:0]      i_len_fault_ctx,
+   input  logic                  i_apr_fault,      // length mismatch, from jmd_sched
+   input  logic [CTX_W-1:0]      i_apr_fault_ctx,
+   input  logic                  i_apr_end_fault,  // fifth block end, from jmd_apri
+   input  logic [CTX_W-1:0]      i_apr_end_fault_ctx,
    input  logic [NUM_CTX-1:0]    i_busy_jobq,
    input  logic [NUM_CTX-1:0]    i_busy_sqrd,
    input  logic [NUM_CTX-1:0]    i_busy_sched,
    input  logic [NUM_CTX-1:0]    i_busy_ingress,
    input  logic [NUM_CTX-1:0]    i_busy_egress,
+   input  logic [NUM_CTX-1:0]    i_busy_apri,
    input  bank_info_t            i_bank_info [NUM_CTX][2],
    input  logic                  i_issue,          // = sched o_rd_valid
    input  logic [CTX_W-1:0]      i_issue_ctx,
@@ -912,7 +1045,7 @@ jmd_ctx
    output logic [EPOCH_W-1:0]    o_state_epoch [NUM_CTX],  // to jmd_csr
    output logic [NUM_CTX-1:0]    o_ctx_enable,     // pulse to the units
    output logic [NUM_CTX-1:0]    o_ctx_flush,      // pulse to the units
-   output logic [3:0]            o_fault_cause [NUM_CTX],
+   output logic [4:0]            o_fault_cause [NUM_CTX],
    output logic [NUM_CTX-1:0]    o_evt_fault,      // pulses to jmd_csr
    output logic [NUM_CTX-1:0]    o_evt_reset_done,
    output logic [NUM_CTX-1:0]    o_evt_drain_done,
@@ -926,12 +1059,20 @@ jmd_ctx
    input  logic [CTX_W-1:0]      i_stat_blk_ctx,
    input  logic                  i_stat_qr,
    input  logic [CTX_W-1:0]      i_stat_qr_ctx,
+   input  logic                  i_stat_apr_drop,
+   input  logic [CTX_W-1:0]      i_stat_apr_ctx,
    input  logic [NUM_CTX-1:0]    i_stat_clr,
-   output logic [31:0]           o_stat [NUM_CTX][5]  // VEC, BLK, DROP, PROTO, QR
+   output logic [31:0]           o_stat [NUM_CTX][7]  // VEC, BLK, DROP, PROTO, QR, APR_DROP, APR_LEN
 
 A reset or drain completion raises ``o_ctx_flush`` for one cycle and then
-waits until ``i_busy_ingress`` and ``i_busy_egress`` fall before it reports
-completion.
+waits until ``i_busy_ingress``, ``i_busy_egress`` and ``i_busy_apri`` fall
+before it reports completion.
+
+``i_apr_fault`` and ``i_apr_end_fault`` both raise cause bit 4
+(``APRI_ERR``) under the same rules as the other causes, and each pulse
+counts one in ``STAT_APR_LEN`` in every context state, so the two in one
+cycle for one context count two. ``i_fault_cause`` from ``jmd_jobq`` keeps
+its four bits.
 
 The context has two epochs. ``o_state_epoch`` is the one ``CTX_STATE``
 shows, and every ``RESET`` increments it, also while RESETTING. The units tag
@@ -975,6 +1116,8 @@ jmd_csr
    output logic [7:0]            o_smp_ceil [NUM_CTX],
    output logic [7:0]            o_egr_rsv [NUM_CTX],
    output logic [7:0]            o_egr_ceil [NUM_CTX],
+   output logic [7:0]            o_apr_ceil [NUM_CTX],
+   input  logic [7:0]            i_apr_free_pages, // POOLS[15:8]
    // contexts
    output logic [NUM_CTX-1:0]    o_cmd_enable,
    output logic [NUM_CTX-1:0]    o_cmd_drain,
@@ -982,11 +1125,11 @@ jmd_csr
    input  ctx_state_e            i_ctx_state [NUM_CTX],
    input  logic [EPOCH_W-1:0]    i_ctx_epoch [NUM_CTX],  // o_state_epoch of jmd_ctx
    input  logic [NUM_CTX-1:0]    i_ctx_flush,      // not used
-   input  logic [3:0]            i_fault_cause [NUM_CTX],
+   input  logic [4:0]            i_fault_cause [NUM_CTX],
    input  logic [NUM_CTX-1:0]    i_evt_fault,
    input  logic [NUM_CTX-1:0]    i_evt_reset_done,
    input  logic [NUM_CTX-1:0]    i_evt_drain_done,
-   input  logic [31:0]           i_stat [NUM_CTX][5],
+   input  logic [31:0]           i_stat [NUM_CTX][7],
    output logic [NUM_CTX-1:0]    o_stat_clr
 
 ``o_quiesce`` rises in the cycle in which the write that sets
@@ -1011,6 +1154,12 @@ only when it keeps the committed shares within the bound of the interface
 specification. ``jmd_csr`` keeps the sum of ``2 rate + 3`` over the committed
 contexts in a register, so a write is checked against that sum less the
 context's own old term.
+
+``o_apr_ceil`` is ``APR_CEIL``, written only while the context is DISABLED,
+like ``o_smp_ceil``. Its reset value is ``APR_SHARED_PAGES / 2``.
+``POOLS[15:8]`` reads ``i_apr_free_pages`` and ``CAPS[31]`` is a constant 1.
+``STAT_CLR`` clears all seven counters of the context. Every mode ``jmd_csr``
+drives has ``apri`` clear, because the flag comes from the descriptor.
 
 Latency budget
 --------------
@@ -1184,6 +1333,37 @@ and the context issues nothing more until its flush. Only a group whose bank
 is READY with the matching sequence number is checked, since the length comes
 from the bank. Faults of several contexts leave one per cycle, lowest context
 first.
+
+A priori check
+~~~~~~~~~~~~~~
+
+The scheduler keeps for each context a claim pointer of ``APR_CNT_W`` bits
+and the pointer at which the current flagged block started. Each pick of a
+group of a flagged block moves the claim pointer by the group's beats
+(``Nt x 2 x b`` for a full group). The block's last group moves it to the
+block's start plus ``ceil(N / 16)``, with ``N = L x Nt x 2 x b`` from
+``bank_info_t``, and that position is the next flagged block's start. A group
+of a flagged block is eligible when ``(i_apr_stored - claim) mod 2^16`` is at
+least its beats, and a last group also needs ``i_apr_end_valid`` with
+``i_apr_end_llrs`` equal to ``N``. Because the check uses stream positions,
+the next group is checked against the beats after those already claimed,
+even while the current group is still being read.
+
+``o_apr_fault`` is raised, once for the context and under the rules of the
+length check, when the head end is present and differs from ``N``, or when no
+end is present and ``(i_apr_stored - start) mod 2^16`` exceeds
+``ceil(N / 16)``. Only a block whose bank is READY with the matching sequence
+number is checked, since ``N`` comes from the bank. ``o_apr_pop`` leaves with
+the take of a flagged block's last group, from registers at phase 0, and
+``jmd_apri`` shows the next end from phase 1, in time for the eligibility
+sample. The claim pointer moves with the take at phase 0, so the sample
+sees it too. For the speculative pick after a take, the beats of the next
+group depend on its length, so they are worked out for every length at phase
+2 and selected at phase 3, as the egress words are. A
+flush sets the claim pointer and the start to 0 together with ``jmd_apri``'s
+count. The scheduler asserts that ``(i_apr_stored - claim) mod 2^16`` never
+exceeds the beats the context can hold, which would mean the claim ran past
+the stored beats.
 
 QR grants
 ~~~~~~~~~
