@@ -30,6 +30,7 @@ unit        job
 jmd_csr     AXI4-Lite registers, shadow configuration and commit, events and interrupt
 jmd_jobq    descriptor rings, configuration binding, channel buffers, AXI4 read master
 jmd_ingress sample stream, 128 KB sample SRAM in pages, credits, group formation and read-out
+jmd_apri    a priori stream, 64 KB a priori SRAM in pages, credits, block ends, read-out and delay
 jmd_sqrd    MMSE sorted QR on 16 complex multipliers and a pipelined reciprocal square root
 jmd_chst    per (context, bank) Q^H, R rows, soft parameters and bank states
 jmd_rot     z = Q^H y on 32 complex multipliers per cycle, real-valued split
@@ -100,6 +101,44 @@ the ``K`` best under the key (metric, parent rank, child rank), which makes
 ties deterministic. ``jmd_soft`` takes the final list and
 finds each bit's counter-hypothesis with a priority encoder.
 
+A priori input
+--------------
+
+For iterative detection and decoding, software submits a block again with
+the A PRIORI flag set in its descriptor, the channelizer replays its samples
+and the decoder sends the block's a priori LLRs on a stream of their own. The
+block then runs like any other, through a new QR and the unchanged pipeline.
+
+.. code-block:: text
+
+    a priori LLRs -> jmd_apri ==a priori SRAM==> gearbox -> delay RAM -> jmd_soft
+    credits      <-'    ^   ^                       ^
+                        |   '-- stored beats, block ends --> jmd_sched
+                        '------------------------------------ per-vector read
+
+``jmd_apri`` keeps each context's beats as one stream in pages of 32 beats,
+with a reserve of six pages per context and shared pages up to a ceiling,
+and credits them back to the decoder as the sample credits are. A group of a
+flagged block is eligible only once its a priori LLRs are stored, a fourth
+condition beside samples, channel state and egress space. ``jmd_sched``
+checks it against stream positions (the wrapping count of stored beats less
+its own claim pointer), so a decoder that withholds a priori LLRs holds back
+only its own context. When a vector of a flagged block issues, ``jmd_apri``
+cuts its LLRs (up to 48 bytes) from the stream, frees each page as its last
+byte is read, and parks the record in a delay RAM slot until the vector
+reaches ``jmd_soft`` a fixed number of cycles later. The pages are therefore
+held only until issue, and six of them let one context run at full rate on
+its own while its decoder returns credits within about 130 cycles.
+
+The search does not use the a priori LLRs. ``jmd_soft`` adds to each list
+entry's scaled distance the a priori penalty of its bits, re-sorts the list
+by that sum and takes the decision and the counter-hypotheses from the new
+order, as a list sphere detector does. The level stages, the merge and their
+invariants stay as they were, at the cost of one 16-entry sort per vector. A
+candidate favoured only by the a priori LLRs cannot enter the list, which
+shows as more clamped LLRs when the a priori LLRs are strong. A block
+without the flag gets a priori LLRs of 0 and exactly the LLRs it had before.
+
 Contexts and isolation
 ----------------------
 
@@ -107,7 +146,8 @@ Each context has its own ring, configuration, sample reserve, egress reserve
 and credits, and a context reset drains and discards only its own work. An
 epoch that increments at reset tags every QR job and every vector, so stale
 work is discarded wherever it is found. A fault (AXI error, bad descriptor,
-ring index error, block length mismatch) stops only its context.
+ring index error, block length mismatch, a priori length error) stops only
+its context.
 
 Contexts share the pipeline slots, the QR engine and the AXI read master.
 ``jmd_sched`` keeps one share account for slots and one for QR cycles, each
@@ -126,6 +166,8 @@ sample SRAM     2048 x 512 bits                  16 one-port 256 x 256
 egress SRAM     1024 x 256 bits                  4 one-port 256 x 256
 Q^H store       64 x 2048 bits                   8 one-port 64 x 256
 channel buffers 16 x 33 x 128 bits               wrapper mapping
+a priori SRAM   2048 x 256 bits                  8 one-port 256 x 256
+a priori delay  128 x 384 bits                   wrapper mapping
 =============== ================================ =========================
 
 Budgets
@@ -135,11 +177,25 @@ Budgets
 quantity                        budget
 =============================== =============================================
 pipeline throughput             one vector per 4-cycle frame, every stage
+throughput, all flagged         one vector per frame with every context flagged
+                                and a priori LLRs sent at full rate
 QR, 16 x 8 with write-back      384 cycles or fewer
-group issue to last LLR, K 16   400 cycles or fewer
+group issue to last LLR, K 16   400 cycles or fewer, with or without a priori
+                                LLRs, alone and with the other contexts busy
 level stage                     18 cycles from first parent in to first survivor out
 logic per cycle                 one 16 x 16 multiply or one 32-bit add
+a priori accuracy               extrinsic mutual information of the bit-exact
+                                model within 0.02 bit of the double-precision
+                                model's, at a priori information 0, 0.5 and
+                                0.9 (16 feeds, 8 streams, 64QAM, K 16, at the
+                                SNR of symbol error rate 1e-2)
 =============================== =============================================
+
+The latency rows of ``units.rst`` already add up to 400 cycles, so the
+growth of the soft stage for the a priori arithmetic is held against the
+measured latency instead. ``test-top-latency`` measures at most 348 cycles
+before the a priori input. The soft stage may grow by about 30 cycles, which
+still leaves room for one more cycle in each of the 16 level stages.
 
 A few products are wider than 16 x 16: the QR lanes multiply 18 by 20 bits,
 jmd_lvl_enumerate forms ``b^2`` and ``b rd`` from 18-bit operands, and

@@ -434,3 +434,82 @@ Findings
        blocks of their own, which now fault the context, so its dropped
        vectors no longer carry ``TLAST``. No top-level test has run an
        empty block.
+   * - AP-1
+     - One context with flagged blocks n and n+1 of 16 vectors at Nt 8,
+       64QAM. All 48 a priori beats of block n are stored and none of block
+       n+1. If the first group of n+1 were checked against the oldest a
+       priori block not yet read, which is still n, it would find 48 beats
+       and issue, and the read-out would run past the stored beats into
+       stale bytes of another context and a page link not yet written.
+     - serious
+     - Eligibility compares stream positions. ``jmd_apri`` exports a
+       wrapping count of stored beats per context, ``jmd_sched`` keeps a
+       claim pointer that each pick of a flagged group moves by the group's
+       beats, and a group is eligible when the difference covers it.
+       ``jmd_sched`` asserts that the claim never passes the stored count.
+     - ``test-top-apri_withheld`` (two flagged blocks back to back with the
+       second one's a priori LLRs withheld, and a 32-vector block with only
+       its first group's LLRs sent, every LLR checked). Not yet written or
+       run.
+   * - AP-2
+     - The latency rows of ``units.rst`` already add up to 400 cycles, and
+       the a priori arithmetic adds to the soft stage a 16-entry sort (10
+       compare-exchange stages), a 48-term penalty sum (6 adder levels) and
+       two adds, 9 to 12 cycles. Against the rows, group issue to the last
+       LLR beat would be 409 to 412 cycles.
+     - serious
+     - The 400-cycle budget is held against the measured latency, at most
+       348 cycles in ``test-top-latency`` before the a priori input, so the
+       soft stage may grow by about 30 cycles. The symbol penalties of each
+       real level can be formed while the vector is in the level chain, so
+       that ``p_i`` is a 16-term sum that overlaps the scaling multiply.
+     - ``test-top-apri_latency`` (every context flagged, one context
+       measured alone) and ``test-top-apri_latency_loaded`` (the same with
+       the other contexts busy), each at K 16 against 400 cycles. Not yet
+       written or run.
+   * - AP-3
+     - Every context flagged at Nt 8, 64QAM and full rate sends 0.75 beats
+       a cycle, three beats a frame, each of a different context. With one
+       register to hold the first beat of a word, each beat would write a
+       word of its own, three writes a frame against two even cycles, and
+       stored beats would be lost while ``TREADY`` stays high. With a
+       register per context alone, a block of 25 beats would leave its last
+       beat in the register until the decoder sent the next block, which it
+       does only after this block's LLRs have left.
+     - serious
+     - A 128-bit pairing register per context and only whole words
+       written. A held half word counts as stored, and the read-out takes it
+       from the register. Words that complete in consecutive cycles wait in
+       a write queue of ``NUM_CTX/2 + 1`` words, count as stored and are read
+       from the queue.
+     - ``test-top-apri_rate16`` (all 16 contexts flagged at full rate,
+       beats of three contexts interleaved in every frame) and
+       ``test-top-apri_halfword`` (blocks of one and 25 beats). Not yet
+       written or run.
+   * - AP-4
+     - Flagged descriptors A and B are read ahead and ``DRAIN`` is written.
+       B is checked but not processed, and its a priori block is already
+       stored. After ``ENABLE``, flagged block C of the same length would
+       pair with B's a priori LLRs, and every later block would be one
+       behind, with no error.
+     - serious
+     - The completion of a drain empties the context's a priori state as a
+       reset does (pages, pairing register, block ends, open block) and
+       sends an a priori credit clear. The decoder treats that clear as the
+       end of every a priori block it has sent for the context.
+     - ``test-top-apri_drain`` (a drain with a stored but unprocessed
+       flagged block, ``ENABLE``, then a block of the same length, every
+       LLR checked). Not yet written or run.
+   * - AP-5
+     - (a) Counted in beats alone, an a priori block for Nt 3, QPSK and 100
+       vectors (600 LLRs in 38 beats) could not be told from one for 101
+       vectors (606 LLRs, also 38 beats). (b) With only the oldest a priori
+       block's end kept, a block stored ahead that ends short would never be
+       detected, and the LLRs after it would slide into the wrong vectors.
+     - serious
+     - ``TKEEP`` on the a priori stream gives the LLRs of a block's last
+       beat, and each context queues up to four block ends as LLR counts,
+       each checked when its flagged block comes up. A fifth block end
+       faults the context with ``APRI_ERR``.
+     - ``test-top-apri_length`` (short and long a priori blocks, a partial
+       last beat, a fifth block end ahead). Not yet written or run.
