@@ -463,9 +463,9 @@ Findings
        soft stage may grow by about 30 cycles. The symbol penalties of each
        real level can be formed while the vector is in the level chain, so
        that ``p_i`` is a 16-term sum that overlaps the scaling multiply.
-     - ``test-top-apri_latency`` (every context flagged, one context
-       measured alone) and ``test-top-apri_latency_loaded`` (the same with
-       the other contexts busy), each at K 16 against 400 cycles. Not yet
+     - ``test-top-apri_latency`` (one flagged context alone) and
+       ``test-top-apri_latency_loaded`` (the same with the other contexts
+       flagged and backlogged), each at K 16 against 400 cycles. Not yet
        written or run.
    * - AP-3
      - Every context flagged at Nt 8, 64QAM and full rate sends 0.75 beats
