@@ -27,6 +27,8 @@
 #define JMD_CAPS_NT_MAX_MASK 0x000F0000u
 #define JMD_CAPS_K_MAX_SHIFT 24
 #define JMD_CAPS_K_MAX_MASK 0x1F000000u
+#define JMD_CAPS_APRI_SHIFT 31
+#define JMD_CAPS_APRI_MASK 0x80000000u
 
 #define JMD_CTRL_QUIESCE_SHIFT 0
 #define JMD_CTRL_QUIESCE_MASK 0x00000001u
@@ -36,6 +38,8 @@
 
 #define JMD_POOLS_SMP_SHIFT 0
 #define JMD_POOLS_SMP_MASK 0x000000FFu
+#define JMD_POOLS_APR_SHIFT 8
+#define JMD_POOLS_APR_MASK 0x0000FF00u
 #define JMD_POOLS_EGR_SHIFT 16
 #define JMD_POOLS_EGR_MASK 0x00FF0000u
 
@@ -72,6 +76,9 @@
 #define JMD_STAT_PROTO 0x60u
 #define JMD_STAT_QR 0x64u
 #define JMD_STAT_CLR 0x68u
+#define JMD_APR_CEIL 0x6Cu
+#define JMD_STAT_APR_DROP 0x70u
+#define JMD_STAT_APR_LEN 0x74u
 
 /* CFG and CFG_ACTIVE */
 #define JMD_CFG_NR_SHIFT 0
@@ -134,6 +141,10 @@
 #define JMD_EGR_RSV_MIN(nt, mod) \
   (((uint32_t)(nt) * ((uint32_t)(mod) + 1u) + 15u) / 16u + 1u)
 
+/* APR_CEIL */
+#define JMD_APR_CEIL_PAGES_SHIFT 0
+#define JMD_APR_CEIL_PAGES_MASK 0x000000FFu
+
 /* RING_BASE_LO, RING_BASE_HI */
 #define JMD_RING_BASE_LO_ADDR_SHIFT 4
 #define JMD_RING_BASE_LO_ADDR_MASK 0xFFFFFFF0u
@@ -174,6 +185,7 @@
 #define JMD_FAULT_DESC_ERR 0x00000002u
 #define JMD_FAULT_RING_ERR 0x00000004u
 #define JMD_FAULT_LEN_ERR 0x00000008u
+#define JMD_FAULT_APRI_ERR 0x00000010u
 
 /* EVENT and EVENT_EN */
 #define JMD_EVENT_FAULT 0x00000001u
@@ -194,6 +206,8 @@
 #define JMD_DESC_ADDR_HI_MASK 0x000000FFu
 #define JMD_DESC_LEN_WORD 2u
 #define JMD_DESC_LEN_MASK 0x0000FFFFu
+#define JMD_DESC_APRI_WORD 2u
+#define JMD_DESC_APRI_MASK 0x00010000u
 
 struct jmd_desc {
   uint32_t word[4];
@@ -204,5 +218,13 @@ struct jmd_desc {
 #define JMD_CHAN_H_OFFSET 16u
 #define JMD_CHAN_BYTES(nr, nt) \
   ((JMD_CHAN_H_OFFSET + 4u * (uint32_t)(nr) * (uint32_t)(nt) + 15u) & ~15u)
+
+/* A priori stream: beats of 16 LLRs, pages of 32 beats */
+#define JMD_APR_LLRS_PER_BEAT 16u
+#define JMD_APR_PAGE_BEATS 32u
+#define JMD_APR_RSV_CREDITS 192u
+#define JMD_APR_LLRS(len, nt, mod) \
+  ((uint32_t)(len) * (uint32_t)(nt) * 2u * ((uint32_t)(mod) + 1u))
+#define JMD_APR_BEATS(llrs) (((uint32_t)(llrs) + 15u) / 16u)
 
 #endif
