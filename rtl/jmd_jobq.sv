@@ -79,7 +79,8 @@ module jmd_jobq
   localparam int DESC_ADDR_LSB = 0;
   localparam int DESC_RSVD0_LSB = 40;
   localparam int DESC_LEN_LSB = 64;
-  localparam int DESC_RSVD1_LSB = 80;
+  localparam int DESC_APRI = 80;
+  localparam int DESC_RSVD1_LSB = 81;
 
   // Requests
   logic    [    NUM_CTX-1:0] req_valid;
@@ -104,6 +105,7 @@ module jmd_jobq
   logic                      beat_slot;
   logic    [BEAT_ADDR_W-1:0] desc_addr;
   logic    [  BLK_LEN_W-1:0] desc_len;
+  logic                      desc_apri;
   logic                      desc_bad;
   logic                      hbuf_we;
   logic    [ RAM_ADDR_W-1:0] hbuf_waddr;
@@ -174,7 +176,8 @@ module jmd_jobq
   assign beat_desc = beat_tag[TAG_DESC];
   assign beat_slot = beat_tag[TAG_SLOT];
   assign desc_addr = beat_data[DESC_RSVD0_LSB-1:DESC_ADDR_LSB+4];
-  assign desc_len = beat_data[DESC_RSVD1_LSB-1:DESC_LEN_LSB];
+  assign desc_len = beat_data[DESC_APRI-1:DESC_LEN_LSB];
+  assign desc_apri = beat_data[DESC_APRI];
   assign desc_bad = beat_data[DESC_ADDR_LSB+3:DESC_ADDR_LSB] != '0 ||
       beat_data[DESC_LEN_LSB-1:DESC_RSVD0_LSB] != '0 || desc_len == '0 ||
       beat_data[AXI_DW-1:DESC_RSVD1_LSB] != '0;
@@ -213,6 +216,7 @@ module jmd_jobq
         .i_beat_drop        (beat_drop),
         .i_desc_addr        (desc_addr),
         .i_desc_len         (desc_len),
+        .i_desc_apri        (desc_apri),
         .i_desc_bad         (desc_bad),
         .o_job_valid        (o_job_valid[c]),
         .o_job_full         (job_full[c]),

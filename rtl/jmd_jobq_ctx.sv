@@ -48,6 +48,7 @@ module jmd_jobq_ctx
     input  logic                         i_beat_drop,
     input  logic       [BEAT_ADDR_W-1:0] i_desc_addr,
     input  logic       [  BLK_LEN_W-1:0] i_desc_len,
+    input  logic                         i_desc_apri,
     input  logic                         i_desc_bad,
     // job
     output logic                         o_job_valid,
@@ -111,6 +112,7 @@ module jmd_jobq_ctx
   logic  [BEAT_ADDR_W-1:0] slot_addr_r   [SLOTS];
   logic  [  BLK_LEN_W-1:0] slot_len_r    [SLOTS];
   logic  [      SLOTS-1:0] slot_bad_r;
+  logic  [      SLOTS-1:0] slot_apri_r;
   mode_t                   slot_mode_r   [SLOTS];
   logic  [      SEQ_W-1:0] slot_seq_r    [SLOTS];
   logic  [    EPOCH_W-1:0] slot_epoch_r  [SLOTS];
@@ -379,11 +381,13 @@ module jmd_jobq_ctx
       slot_addr_r[i_beat_slot] <= i_desc_addr;
       slot_len_r[i_beat_slot]  <= i_desc_len;
       slot_bad_r[i_beat_slot]  <= i_desc_bad;
+      slot_apri_r[i_beat_slot] <= i_desc_apri;
     end
     if (retire_good) begin
-      slot_mode_r[retire_r]  <= bound_mode;
-      slot_seq_r[retire_r]   <= seq_r;
-      slot_epoch_r[retire_r] <= i_epoch;
+      slot_mode_r[retire_r]      <= bound_mode;
+      slot_mode_r[retire_r].apri <= slot_apri_r[retire_r];
+      slot_seq_r[retire_r]       <= seq_r;
+      slot_epoch_r[retire_r]     <= i_epoch;
     end
   end
 

@@ -286,6 +286,7 @@ module tb_axi;
   function automatic mode_t random_mode();
     mode_t mode;
     int    nt_top;
+    mode = '0;
     mode.nr = NR_W'(4 + rng.below(NR_MAX - 3));
     nt_top = (int'(mode.nr) < NT_MAX) ? int'(mode.nr) : NT_MAX;
     mode.nt = NT_W'(2 + rng.below(nt_top - 1));
@@ -347,6 +348,7 @@ module tb_axi;
       tail_mode[c] = pending[c];
     end
     desc.mode = tail_mode[c];
+    desc.mode.apri = rng.chance(30);
     desc.beats = block_beats(desc.mode.nr, desc.mode.nt);
     desc.len = BLK_LEN_W'(1 + rng.below(65535));
     page = int'(rng.below(4096));
@@ -362,13 +364,14 @@ module tb_axi;
     word = '0;
     word[39:0] = desc.addr;
     word[79:64] = desc.len;
+    word[80] = desc.mode.apri;
     if (make_bad) begin
       pick = int'(rng.below(4));
       case (pick)
         0: word[79:64] = '0;
         1: word[3:0] = 4'(1 + rng.below(15));
         2: word[40+rng.below(24)] = 1'b1;
-        default: word[80+rng.below(48)] = 1'b1;
+        default: word[81+rng.below(47)] = 1'b1;
       endcase
     end
     ring_mem[slot_addr(c, posted[c])] = word;
