@@ -57,7 +57,15 @@ module jmd_sched
     input  logic       [     RATE_W-1:0] i_ceil           [NUM_CTX],
     output logic                         o_len_fault,
     output logic       [      CTX_W-1:0] o_len_fault_ctx,
-    output logic       [    NUM_CTX-1:0] o_ctx_busy
+    output logic       [    NUM_CTX-1:0] o_ctx_busy,
+    // a priori LLRs
+    input  logic       [  APR_CNT_W-1:0] i_apr_stored     [NUM_CTX],
+    input  logic       [    NUM_CTX-1:0] i_apr_end_valid,
+    input  logic       [ APR_LLRS_W-1:0] i_apr_end_llrs   [NUM_CTX],
+    output logic                         o_apr_pop,
+    output logic       [      CTX_W-1:0] o_apr_pop_ctx,
+    output logic                         o_apr_fault,
+    output logic       [      CTX_W-1:0] o_apr_fault_ctx
 );
 
   localparam int PHASE_W = $clog2(FRAME);
@@ -99,6 +107,14 @@ module jmd_sched
   logic [NUM_CTX-1:0] fits;
   logic [NUM_CTX-1:0] len_ok;
   logic [LLRS_W-1:0] llrs[NUM_CTX];
+  logic [NUM_CTX-1:0] flagged;
+  logic [NUM_CTX-1:0] head_last;
+  logic [NUM_CTX-1:0] current_bank;
+  logic [NUM_CTX-1:0] apr_ok;
+  logic [NUM_CTX-1:0] apr_check;
+  logic [NUM_CTX-1:0] apr_stop;
+  logic [NUM_CTX-1:0] ctx_runs;
+  logic apr_spec_ok;
   logic [EGR_GRP_W-1:0] words[NUM_CTX];
   logic [REM_W-1:0] rem_sat[NUM_CTX];
   logic [NUM_CTX-1:0] cand_r;
@@ -278,7 +294,7 @@ module jmd_sched
       logic [BLK_LEN_W-1:0] rem;
       info = i_bank_info[c][seq_r[c][0]];
       rem = info.len - pos_r[c];
-      run_ok[c] = state_runs(i_ctx_state[c]) && !len_fault_r[c];
+      run_ok[c] = state_runs(i_ctx_state[c]) && !len_fault_r[c] && !apr_stop[c];
       bank_ok[c] = (info.state == BANK_READY) && (info.seq == seq_r[c]);
       head_known[c] = i_grp_valid[c] && !(spec_valid_r && spec_ctx_r == CTX_W'(c));
       llrs[c] = vector_llrs(info.mode.nt, info.mode.mod);
@@ -286,8 +302,49 @@ module jmd_sched
       fits[c] = AVAIL_CMP_W'(words[c]) <= AVAIL_CMP_W'(avail[c]);
       rem_sat[c] = (rem > BLK_LEN_W'(GROUP_MAX + 1)) ? REM_W'(GROUP_MAX + 1) : REM_W'(rem);
       len_ok[c] = length_fits(i_grp_desc[c].len, i_grp_desc[c].blk_last, rem_sat[c]);
+      ctx_runs[c] = state_runs(i_ctx_state[c]);
+      flagged[c] = info.mode.apri;
+      head_last[c] = i_grp_desc[c].blk_last;
+      current_bank[c] = seq_r[c][0];
     end
   end
+
+  assign apr_check = run_ok & bank_ok & ~spec_onehot & ~i_ctx_flush;
+
+  jmd_sched_apri u_apri (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_apr_stored   (i_apr_stored),
+      .i_apr_end_valid(i_apr_end_valid),
+      .i_apr_end_llrs (i_apr_end_llrs),
+      .o_apr_pop      (o_apr_pop),
+      .o_apr_pop_ctx  (o_apr_pop_ctx),
+      .i_load         (qr_grant_r),
+      .i_load_ctx     (qr_grant_ctx_r),
+      .i_load_bank    (load_bank_r),
+      .i_load_len     (load_len_r),
+      .i_load_llrs    (vector_llrs(load_mode_r.nt, load_mode_r.mod)),
+      .i_flagged      (flagged),
+      .i_bank         (current_bank),
+      .i_llrs         (llrs),
+      .i_last         (head_last),
+      .o_ok           (apr_ok),
+      .i_spec_sample  (phase_r == PHASE_PICK),
+      .i_spec_ctx     (spec_ctx_r),
+      .i_spec_last    (spec_blk_last),
+      .o_spec_ok      (apr_spec_ok),
+      .i_start        (start),
+      .i_start_ctx    (start_ctx),
+      .i_start_last   (start_blk_last),
+      .i_sample       (phase_r == PHASE_ELIGIBLE),
+      .i_check        (apr_check),
+      .i_busy         (o_ctx_busy),
+      .i_runs         (ctx_runs),
+      .i_ctx_flush    (i_ctx_flush),
+      .o_stop         (apr_stop),
+      .o_fault        (o_apr_fault),
+      .o_fault_ctx    (o_apr_fault_ctx)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -302,7 +359,7 @@ module jmd_sched
         words_r[c] <= '0;
       end
     end else if (phase_r == PHASE_ELIGIBLE) begin
-      cand_r <= run_ok & bank_ok & head_known & fits & len_ok & ~i_ctx_flush;
+      cand_r <= run_ok & bank_ok & head_known & fits & len_ok & apr_ok & ~i_ctx_flush;
       backlog_r <= run_ok & (head_known | spec_onehot) & ~i_ctx_flush;
       len_bad_r <= run_ok & bank_ok & head_known & ~len_ok & ~i_ctx_flush;
       spec_ok_r <= spec_valid_r && run_ok[spec_ctx_r] && bank_ok[spec_ctx_r]
@@ -413,8 +470,9 @@ module jmd_sched
 
   always_comb begin
     spec_go = pick_valid_r[PICK_SPEC] && i_grp_valid[pick_ctx_r[PICK_SPEC]] &&
-        state_runs(i_ctx_state[pick_ctx_r[PICK_SPEC]]) && (
-        !pick_spec_r || (spec_fit_r[spec_len] && length_fits(spec_len, spec_blk_last, spec_rem_r)));
+        state_runs(i_ctx_state[pick_ctx_r[PICK_SPEC]]) &&
+        (!pick_spec_r ||
+         (spec_fit_r[spec_len] && length_fits(spec_len, spec_blk_last, spec_rem_r) && apr_spec_ok));
     safe_go = pick_valid_r[PICK_SAFE] && i_grp_valid[pick_ctx_r[PICK_SAFE]] &&
         state_runs(i_ctx_state[pick_ctx_r[PICK_SAFE]]);
   end
@@ -440,6 +498,7 @@ module jmd_sched
       pick_tag[p].nt = i_bank_info[ctx][bank].mode.nt;
       pick_tag[p].mod = i_bank_info[ctx][bank].mode.mod;
       pick_tag[p].k = i_bank_info[ctx][bank].mode.k;
+      pick_tag[p].apri = i_bank_info[ctx][bank].mode.apri;
     end
   end
 

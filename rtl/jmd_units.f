@@ -29,6 +29,7 @@ rtl/jmd_chst_row_store.sv
 rtl/jmd_chst_soft_store.sv
 rtl/jmd_chst.sv
 rtl/jmd_sched_share.sv
+rtl/jmd_sched_apri.sv
 rtl/jmd_sched.sv
 rtl/jmd_page_pool.sv
 rtl/jmd_ingress_rx.sv

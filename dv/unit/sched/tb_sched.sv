@@ -17,6 +17,8 @@ module tb_sched;
   localparam int SETTLE = 4;
   localparam longint FRAME_CYCLES = longint'(FRAME);
   localparam int RATE_SUM_HALVES = 512;
+  localparam int APR_ENDS_MAX = 4;
+  localparam int CNT_MOD = 1 << APR_CNT_W;
 
   logic clk;
   logic rst_n;
@@ -63,6 +65,13 @@ module tb_sched;
   logic len_fault;
   logic [CTX_W-1:0] len_fault_ctx;
   logic [N-1:0] ctx_busy;
+  logic [APR_CNT_W-1:0] apr_stored[N];
+  logic [N-1:0] apr_end_valid;
+  logic [APR_LLRS_W-1:0] apr_end_llrs[N];
+  logic apr_pop;
+  logic [CTX_W-1:0] apr_pop_ctx;
+  logic apr_fault;
+  logic [CTX_W-1:0] apr_fault_ctx;
 
   jmd_sched u_dut (
       .i_clk            (clk),
@@ -104,7 +113,14 @@ module tb_sched;
       .i_ceil           (ceil_share),
       .o_len_fault      (len_fault),
       .o_len_fault_ctx  (len_fault_ctx),
-      .o_ctx_busy       (ctx_busy)
+      .o_ctx_busy       (ctx_busy),
+      .i_apr_stored     (apr_stored),
+      .i_apr_end_valid  (apr_end_valid),
+      .i_apr_end_llrs   (apr_end_llrs),
+      .o_apr_pop        (apr_pop),
+      .o_apr_pop_ctx    (apr_pop_ctx),
+      .o_apr_fault      (apr_fault),
+      .o_apr_fault_ctx  (apr_fault_ctx)
   );
 
   // Random numbers (xorshift64*)
@@ -139,6 +155,30 @@ module tb_sched;
   bit req_enable[N];
   bit req_reset[N];
   bit req_drain[N];
+
+  // A priori source: the decoder's blocks for each context in pairing order,
+  // their LLR counts and whether each ends with TLAST. It stores at most one
+  // beat a cycle per context, with the given chance in percent, while its
+  // stored beats stay within its space ahead of the claim, up to a limit of
+  // beats since the last flush, and it never queues more than four ends.
+  int apr_blocks[N];
+  int apr_len[N][MAX_BLOCKS];
+  bit apr_tlast[N][MAX_BLOCKS];
+  int src_rate[N];
+  int src_space[N];
+  int src_limit[N];
+  int src_blk[N];
+  int src_sent[N];
+  int src_stored[N];
+  int src_open[N];
+  int src_ends[N][$];
+
+  // The scheduler's claim on each stream as the interface specification
+  // gives it, and the claim at the start of the current flagged block
+  int apr_claim[N];
+  int apr_start[N];
+  int pops[N];
+  int apr_faults[N];
 
   // Ingress model
   int ing_blk[N];
@@ -240,6 +280,52 @@ module tb_sched;
     return (bits + 31) / 32;
   endfunction
 
+  // A priori LLRs of a vector and of a whole block, from its descriptor
+  function automatic int vector_llrs(mode_t mode);
+    return int'(mode.nt) * 2 * bits_of(mode.mod);
+  endfunction
+
+  function automatic int block_llrs(int c, int n);
+    return blk_desc_len[c][n] * vector_llrs(blk_mode[c][n]);
+  endfunction
+
+  function automatic int beats_of(int llrs);
+    return (llrs + LLR_PER_BEAT - 1) / LLR_PER_BEAT;
+  endfunction
+
+  // Stored beats ahead of the claim, as the scheduler sees them now
+  function automatic int apr_have(int c);
+    return (int'(apr_stored[c]) - apr_claim[c]) & (CNT_MOD - 1);
+  endfunction
+
+  // The a priori block paired with block n is known to be wrong
+  function automatic bit apr_wrong(int c, int n);
+    int total;
+    total = beats_of(block_llrs(c, n));
+    if (apr_end_valid[c]) begin
+      return int'(apr_end_llrs[c]) != block_llrs(c, n);
+    end
+    return ((int'(apr_stored[c]) - apr_start[c]) & (CNT_MOD - 1)) > total;
+  endfunction
+
+  // Beats that the head group of block n claims
+  function automatic int apr_need(int c, int n, grp_desc_t head);
+    if (head.blk_last) begin
+      return apr_start[c] + beats_of(block_llrs(c, n)) - apr_claim[c];
+    end
+    return int'(head.len) * vector_llrs(blk_mode[c][n]) / LLR_PER_BEAT;
+  endfunction
+
+  function automatic bit apr_ready(int c, int n, grp_desc_t head);
+    if (!blk_mode[c][n].apri) begin
+      return 1'b1;
+    end
+    if (apr_wrong(c, n) || apr_have(c) < apr_need(c, n, head)) begin
+      return 1'b0;
+    end
+    return !head.blk_last || apr_end_valid[c];
+  endfunction
+
   function automatic void head_of(int c, output bit valid, output grp_desc_t desc);
     int n;
     int len;
@@ -284,6 +370,8 @@ module tb_sched;
       issues[c] = 0;
       grants[c] = 0;
       faults[c] = 0;
+      pops[c] = 0;
+      apr_faults[c] = 0;
       qr_cycles[c] = 0;
       for (int k = 0; k < EGR_DELAY; k++) begin
         egr_hist[c][k] = cfg_egr_cap[c];
@@ -320,6 +408,13 @@ module tb_sched;
     for (int n = 0; n < MAX_BLOCKS; n++) begin
       blk_issued[c][n] = 0;
     end
+    src_blk[c] = 0;
+    src_sent[c] = 0;
+    src_stored[c] = 0;
+    src_open[c] = 0;
+    src_ends[c].delete();
+    apr_claim[c] = 0;
+    apr_start[c] = 0;
   endtask
 
   // Checks on what the DUT did in the cycle that just ended
@@ -343,7 +438,7 @@ module tb_sched;
         || (head.blk_last && pos + int'(head.len) != blk_desc_len[c][n])) begin
       return 1'b0;
     end
-    return group_words(int'(head.len), blk_mode[c][n]) <= avail_seen(c);
+    return group_words(int'(head.len), blk_mode[c][n]) <= avail_seen(c) && apr_ready(c, n, head);
   endfunction
 
   // Egress space as the DUT judges it. Its reservation shows in egr_avail
@@ -361,6 +456,7 @@ module tb_sched;
 
   task automatic observe();
     bit any_eligible;
+    bit pop_taken;
 
     rsv_late = rsv_seen;
     rsv_late_ctx = rsv_seen_ctx;
@@ -438,7 +534,28 @@ module tb_sched;
     end
     rsv_due = 1'b0;
 
+    // A priori fault: the context's next block is flagged and its a priori
+    // block is already known to be wrong
+    if (apr_fault) begin
+      int c;
+      int n;
+      c = int'(apr_fault_ctx);
+      n = ing_blk[c];
+      if (n >= blocks_defined[c] || !blk_mode[c][n].apri || !apr_wrong(c, n)) begin
+        error($sformatf("a priori fault for context %0d whose block %0d is in order", c, n));
+      end
+      if (st[c] == CTX_FAULTED || apr_faults[c] != 0) begin
+        error($sformatf("second a priori fault for context %0d", c));
+      end
+      if (rd_active[c]) begin
+        error($sformatf("a priori fault for context %0d with a group in progress", c));
+      end
+      apr_faults[c]++;
+      fault_next[c] = 1'b1;
+    end
+
     // Group take
+    pop_taken = 1'b0;
     if (grp_take) begin
       int c;
       bit valid;
@@ -460,6 +577,51 @@ module tb_sched;
       rsv_due_ctx = c;
       rsv_due_len = int'(head.len);
       rsv_due_words = group_words(int'(head.len), blk_mode[c][ing_blk[c]]);
+
+      // A flagged group takes only stored beats, and its block's last group
+      // also needs the block end, which leaves with the take
+      if (valid && blk_mode[c][ing_blk[c]].apri) begin
+        int n;
+        int need;
+        int have;
+        n = ing_blk[c];
+        need = apr_need(c, n, head);
+        have = apr_have(c);
+        if (!head.blk_last && int'(head.len) != GROUP_MAX) begin
+          error($sformatf(
+                "context %0d flagged group of %0d vectors before the block end", c, head.len));
+        end
+        if (have < need) begin
+          error($sformatf(
+                "context %0d block %0d group needs %0d a priori beats, %0d stored past the claim",
+                c,
+                n,
+                need,
+                have
+                ));
+        end
+        if (apr_wrong(c, n)) begin
+          error($sformatf("context %0d block %0d issued with a wrong a priori block", c, n));
+        end
+        if (head.blk_last) begin
+          if (!apr_end_valid[c] || int'(apr_end_llrs[c]) != block_llrs(c, n)) begin
+            error($sformatf("context %0d block %0d ends without its a priori block end", c, n));
+          end
+          if (!apr_pop || int'(apr_pop_ctx) != c) begin
+            error($sformatf("context %0d block %0d last group without a pop", c, n));
+          end else if (src_ends[c].size() == 0) begin
+            error($sformatf("context %0d pop with no block end", c));
+          end else begin
+            void'(src_ends[c].pop_front());
+            pops[c]++;
+          end
+          pop_taken = 1'b1;
+        end
+        apr_claim[c] += need;
+        if (head.blk_last) begin
+          apr_start[c] = apr_claim[c];
+        end
+      end
       rd_active[c] = 1'b1;
       rd_blk[c] = ing_blk[c];
       rd_len[c] = int'(head.len);
@@ -475,6 +637,9 @@ module tb_sched;
       ing_hide[c] = int'(rand_below(3)) + 1;
       ing_stale[c] = cfg_hide_stale && rand_below(2) == 1;
       ing_stale_desc[c] = head;
+    end
+    if (apr_pop && !pop_taken) begin
+      error($sformatf("pop for context %0d without a flagged block's last group", apr_pop_ctx));
     end
 
     // Vector issue
@@ -518,7 +683,7 @@ module tb_sched;
           error($sformatf("context %0d tag epoch %0d, context epoch %0d", c, rd_tag.epoch, ep[c]));
         end
         if (rd_tag.nt != blk_mode[c][n].nt || rd_tag.mod != blk_mode[c][n].mod
-            || rd_tag.k != blk_mode[c][n].k) begin
+            || rd_tag.k != blk_mode[c][n].k || rd_tag.apri != blk_mode[c][n].apri) begin
           error($sformatf("context %0d tag mode does not match block %0d", c, n));
         end
         if (bank_info[c][n%2].state != BANK_READY || bk_blk[c][n%2] != n
@@ -659,6 +824,37 @@ module tb_sched;
       end
     end
 
+    // A priori source
+    for (int c = 0; c < N; c++) begin
+      int k;
+      bit send;
+      bit last;
+      bit ends;
+      k = src_blk[c];
+      send = (st[c] == CTX_RUNNING || st[c] == CTX_DRAINING) && k < apr_blocks[c]
+          && src_stored[c] < src_limit[c] && src_stored[c] - apr_claim[c] < src_space[c];
+      if (send) begin
+        send = int'(rand_below(100)) < src_rate[c];
+      end
+      if (send) begin
+        last = src_sent[c] + 1 == beats_of(apr_len[c][k]);
+        ends = last && apr_tlast[c][k];
+        if (!ends || src_ends[c].size() < APR_ENDS_MAX) begin
+          src_open[c] += ends ? apr_len[c][k] - LLR_PER_BEAT * src_sent[c] : LLR_PER_BEAT;
+          src_stored[c]++;
+          src_sent[c]++;
+          if (ends) begin
+            src_ends[c].push_back(src_open[c]);
+            src_open[c] = 0;
+          end
+          if (last) begin
+            src_blk[c]++;
+            src_sent[c] = 0;
+          end
+        end
+      end
+    end
+
     // Ingress head visibility after a take
     for (int c = 0; c < N; c++) begin
       if (ing_hide[c] > 0) begin
@@ -774,6 +970,13 @@ module tb_sched;
       ctx_state[c] <= st[c];
       ctx_epoch[c] <= ep[c];
       ctx_flush[c] <= flush_next[c];
+
+      // jmd_apri empties a context at the end of its flush cycle
+      if (!flush_next[c]) begin
+        apr_stored[c] <= APR_CNT_W'(src_stored[c]);
+        apr_end_valid[c] <= src_ends[c].size() != 0;
+        apr_end_llrs[c] <= src_ends[c].size() != 0 ? APR_LLRS_W'(src_ends[c][0]) : '0;
+      end
     end
     qr_ready <= qr_queue.size() < QR_SLOTS;
     qr_done <= qr_done_next;
@@ -797,6 +1000,22 @@ module tb_sched;
   /* verilator lint_on BLKSEQ */
 
   // Test setup helpers
+
+  // Flag blocks of a context with the given chance in percent, and let the
+  // decoder send an a priori block of the right length for each
+  task automatic flag_blocks(int c, int percent);
+    int k;
+    k = 0;
+    for (int n = 0; n < blocks_defined[c]; n++) begin
+      blk_mode[c][n].apri = int'(rand_below(100)) < percent;
+      if (blk_mode[c][n].apri) begin
+        apr_len[c][k]   = block_llrs(c, n);
+        apr_tlast[c][k] = 1'b1;
+        k++;
+      end
+    end
+    apr_blocks[c] = k;
+  endtask
   function automatic mode_t make_mode(int nt, mod_e mod, kmode_e k);
     mode_t mode;
     mode = '0;
@@ -848,10 +1067,16 @@ module tb_sched;
       req_enable[c] = 1'b0;
       req_reset[c] = 1'b0;
       req_drain[c] = 1'b0;
+      apr_blocks[c] = 0;
+      src_rate[c] = 100;
+      src_space[c] = 192;
+      src_limit[c] = 1 << 30;
       for (int n = 0; n < MAX_BLOCKS; n++) begin
         blk_ing_len[c][n] = 1;
         blk_desc_len[c][n] = 1;
         blk_mode[c][n] = make_mode(2, MOD_QPSK, K_4);
+        apr_len[c][n] = 0;
+        apr_tlast[c][n] = 1'b1;
       end
     end
     cfg_qr_min = 150;
@@ -1010,12 +1235,13 @@ module tb_sched;
   // in a one-vector group, which is followed by the next block's first group
   // or by a one-vector block. After a one-vector block the next block has to
   // wait for its bank, which the missed-frame check allows for.
-  task automatic test_bubble_same_context(bit stale);
+  task automatic test_bubble_same_context(bit stale, bit flagged);
     int vectors;
     int expected;
     int seen;
     begin_test($sformatf(
-               "one context, blocks of 49, 49 and 1 (%0s head after a take)",
+               "one context, %0s of 49, 49 and 1 (%0s head after a take)",
+               flagged ? "flagged blocks" : "blocks",
                stale ? "stale or missing" : "missing"
                ));
     setup_defaults();
@@ -1037,6 +1263,9 @@ module tb_sched;
         expected++;
       end
     end
+    if (flagged) begin
+      flag_blocks(0, 100);
+    end
     ing_gate[0] = 1'b0;
     global_reset();
     enable(0);
@@ -1049,7 +1278,7 @@ module tb_sched;
         seen++;
       end
     end
-    if (issues[0] != vectors || missed != 0 || seen != expected) begin
+    if (issues[0] != vectors || missed != 0 || seen != expected || pops[0] != apr_blocks[0]) begin
       error($sformatf(
             "%0d of %0d vectors, %0d missed frames, %0d of %0d follow-ups",
             issues[0],
@@ -1591,6 +1820,249 @@ module tb_sched;
     end_test("qr_commit");
   endtask
 
+  // Flagged and unflagged blocks of every mode mixed in every context, with
+  // decoders of different speeds and space
+  task automatic test_apri_mixed();
+    int want[N];
+    int flagged;
+    begin_test("flagged and unflagged blocks with decoders of different speeds");
+    setup_defaults();
+    cfg_egr_latency = 300;
+    cfg_qr_min = 30;
+    cfg_qr_max = 80;
+    cfg_drain_min = 40;
+    cfg_drain_max = 80;
+    flagged = 0;
+    for (int c = 0; c < N; c++) begin
+      define_blocks(c, 40, 2, 0, 1'b1);
+      for (int n = 0; n < 40; n++) begin
+        blk_ing_len[c][n]  = int'(rand_range(1, 60));
+        blk_desc_len[c][n] = blk_ing_len[c][n];
+      end
+      flag_blocks(c, 60);
+      flagged += apr_blocks[c];
+      src_rate[c]  = (c % 4 == 0) ? 100 : (c % 4 == 1) ? 30 : (c % 4 == 2) ? 8 : 60;
+      src_space[c] = 48 + 48 * (c % 3);
+    end
+    global_reset();
+    for (int c = 0; c < N; c++) begin
+      enable(c);
+      want[c] = 0;
+      for (int n = 0; n < 40; n++) begin
+        want[c] += blk_ing_len[c][n];
+      end
+    end
+    for (int t = 0; t < 400; t++) begin
+      bit done;
+      done = 1'b1;
+      for (int c = 0; c < N; c++) begin
+        done = done && issues[c] == want[c];
+      end
+      if (done) begin
+        break;
+      end
+      run_cycles(1000);
+    end
+    for (int c = 0; c < N; c++) begin
+      if (issues[c] != want[c] || pops[c] != apr_blocks[c] || apr_faults[c] != 0) begin
+        error($sformatf(
+              "context %0d issued %0d of %0d vectors, %0d of %0d block ends, %0d faults",
+              c,
+              issues[c],
+              want[c],
+              pops[c],
+              apr_blocks[c],
+              apr_faults[c]
+              ));
+      end
+    end
+    $display("   %0d flagged blocks, %0d cycles, %0d missed frames", flagged, cycle, missed);
+    end_test("apri_mixed");
+  endtask
+
+  // Context 0 at Nt 8, 64QAM with 48 beats a group gets 100 beats and then
+  // nothing, while the other contexts flood. It may issue two groups and
+  // must not hold up the others. Then its decoder sends the rest.
+  task automatic test_apri_withheld();
+    int first;
+    int idle;
+    begin_test("one decoder withholds its a priori LLRs while the other contexts flood");
+    setup_defaults();
+    for (int c = 1; c < N; c++) begin
+      define_blocks(c, MAX_BLOCKS, 1, 0, 1'b0);
+    end
+    define_blocks(0, 4, 2, 64, 1'b0);
+    flag_blocks(0, 100);
+    src_limit[0] = 100;
+    global_reset();
+    for (int c = 0; c < N; c++) begin
+      enable(c);
+    end
+    run_cycles(5 * WINDOW_CYCLES);
+    first = -1;
+    for (int f = 0; f < frame_log.size() && first < 0; f++) begin
+      if (frame_log[f] >= 0) begin
+        first = f;
+      end
+    end
+    idle = bubbles_between(first + 2000, frame_log.size());
+    $display("   context 0 issued %0d vectors on 100 beats, others %0d idle frames of %0d",
+             issues[0], idle, frame_log.size() - first - 2000);
+    if (issues[0] != 2 * GROUP_MAX || idle != 0 || missed != 0) begin
+      error($sformatf(
+            "context 0 issued %0d vectors, %0d idle frames, %0d missed", issues[0], idle, missed));
+    end
+    src_limit[0] = 1 << 30;
+    run_cycles(2 * WINDOW_CYCLES);
+    if (issues[0] != 4 * 64 || pops[0] != 4) begin
+      error($sformatf("context 0 issued %0d of 256 vectors once its decoder went on", issues[0]));
+    end
+    end_test("apri_withheld");
+  endtask
+
+  // A priori blocks of the wrong length for a 40-vector block at Nt 2, QPSK
+  // (160 LLRs, 10 beats, 4 beats a full group). Context 1 runs flagged
+  // blocks beside it and must not fault.
+  task automatic test_apri_length();
+    int lens  [6] = '{150, 176, 176, 100, 176, 160};
+    bit ends  [6] = '{1, 1, 0, 1, 0, 1};
+    int held  [6] = '{0, 0, 0, 6, 10, 0};
+    int issued[6] = '{0, 0, 0, 16, 32, 40};
+    begin_test("a priori length checks");
+    setup_defaults();
+    check_missed = 1'b0;
+    cfg_qr_min = 30;
+    cfg_qr_max = 60;
+    cfg_drain_min = 30;
+    cfg_drain_max = 60;
+    define_blocks(1, 30, 1, 0, 1'b1);
+    flag_blocks(1, 50);
+    global_reset();
+    enable(1);
+    for (int k = 0; k < 6; k++) begin
+      if (k > 0) begin
+        req_reset[0] = 1'b1;
+        run_cycles(20);
+        wait_disabled(0, 4000);
+      end
+      define_blocks(0, 1, 2, 40, 1'b0);
+      blk_mode[0][0] = make_mode(2, MOD_QPSK, K_4);
+      blk_mode[0][0].apri = 1'b1;
+      apr_blocks[0] = 1;
+      apr_len[0][0] = lens[k];
+      apr_tlast[0][0] = ends[k];
+      src_limit[0] = held[k] > 0 ? held[k] : 1 << 30;
+      apr_faults[0] = 0;
+      pops[0] = 0;
+      enable(0);
+      run_cycles(1500);
+      src_limit[0] = 1 << 30;
+      run_cycles(500);
+      if (apr_faults[0] != int'(k < 5) || blk_issued[0][0] != issued[k] || pops[0] != int'(k == 5)
+          || faults[0] != 0) begin
+        error($sformatf(
+              "a priori block of %0d LLRs%0s held at %0d beats: %0d faults, %0d vectors, %0d pops",
+              lens[k],
+              ends[k] ? "" : " without an end",
+              held[k],
+              apr_faults[0],
+              blk_issued[0][0],
+              pops[0]
+              ));
+      end
+    end
+    if (faults[1] != 0 || apr_faults[1] != 0) begin
+      error("context 1 faulted");
+    end
+    $display("   context 1: %0d vectors, %0d flagged blocks ended", issues[1], pops[1]);
+    end_test("apri_length");
+  endtask
+
+  // Blocks of 33 and 17 vectors of one context end in a one-vector group,
+  // after which the next block's first group is picked speculatively. The
+  // decoder is slower than the pipeline, so that group often still lacks its
+  // a priori LLRs.
+  task automatic test_apri_single();
+    int vectors;
+    begin_test("speculative picks of flagged groups with a slow decoder");
+    setup_defaults();
+    cfg_qr_min = 10;
+    cfg_qr_max = 24;
+    cfg_fetch_min = 1;
+    cfg_fetch_max = 4;
+    cfg_drain_min = 10;
+    cfg_drain_max = 20;
+    define_blocks(0, 120, 2, 1, 1'b1);
+    vectors = 0;
+    for (int n = 0; n < 120; n++) begin
+      blk_ing_len[0][n]  = (n % 2 == 0) ? 33 : 17;
+      blk_desc_len[0][n] = blk_ing_len[0][n];
+      vectors += blk_ing_len[0][n];
+    end
+    flag_blocks(0, 80);
+    src_rate[0]  = 30;
+    src_space[0] = 64;
+    global_reset();
+    enable(0);
+    run_cycles(vectors * 16 + 4000);
+    if (issues[0] != vectors || missed != 0 || pops[0] != apr_blocks[0] || apr_faults[0] != 0) begin
+      error($sformatf(
+            "%0d of %0d vectors, %0d missed frames, %0d of %0d block ends",
+            issues[0],
+            vectors,
+            missed,
+            pops[0],
+            apr_blocks[0]
+            ));
+    end
+    $display("   %0d vectors of %0d blocks in %0d cycles, %0d missed frames", issues[0], 120,
+             cycle, missed);
+    end_test("apri_single");
+  endtask
+
+  // Context resets in mid-traffic with a priori LLRs stored and flagged groups
+  // in progress. The context starts over with the decoder's next blocks.
+  task automatic test_apri_reset();
+    int count_before;
+    begin_test("context resets with flagged blocks in flight");
+    setup_defaults();
+    check_missed = 1'b0;
+    for (int c = 0; c < N; c++) begin
+      define_blocks(c, MAX_BLOCKS, 1, 0, 1'b1);
+      flag_blocks(c, 70);
+      src_rate[c] = 50 + 10 * (c % 5);
+    end
+    cfg_qr_min = 60;
+    cfg_qr_max = 200;
+    global_reset();
+    for (int c = 0; c < N; c++) begin
+      enable(c);
+    end
+    run_cycles(6000);
+    for (int r = 0; r < 6; r++) begin
+      int c;
+      c = (3 * r) % N;
+      count_before = issues[c];
+      req_reset[c] = 1'b1;
+      run_cycles(int'(rand_range(100, 400)));
+      wait_disabled(c, 4000);
+      if (st[c] != CTX_DISABLED) begin
+        error($sformatf("context %0d still %s after its reset", c, st[c].name()));
+      end
+      enable(c);
+      run_cycles(int'(rand_range(3000, 5000)));
+      if (issues[c] == count_before) begin
+        error($sformatf("context %0d issued nothing after its reset", c));
+      end
+    end
+    for (int c = 0; c < N; c++) begin
+      if (faults[c] != 0 || apr_faults[c] != 0) begin
+        error($sformatf("context %0d faulted", c));
+      end
+    end
+    end_test("apri_reset");
+  endtask
+
   real qr_pp;
   real fair_pp[2];
   real fair_rel[2];
@@ -1619,6 +2091,13 @@ module tb_sched;
         test_rate_removed(rate_removed_wait);
       end else if (only == "egress") begin
         test_egress();
+      end else if (only == "apri") begin
+        test_bubble_same_context(1'b1, 1'b1);
+        test_apri_mixed();
+        test_apri_withheld();
+        test_apri_single();
+        test_apri_length();
+        test_apri_reset();
       end else begin
         error($sformatf("no test %s", only));
       end
@@ -1628,8 +2107,8 @@ module tb_sched;
       $finish;
     end
     test_bubble_contexts();
-    test_bubble_same_context(1'b0);
-    test_bubble_same_context(1'b1);
+    test_bubble_same_context(1'b0, 1'b0);
+    test_bubble_same_context(1'b1, 1'b0);
     test_egress();
     test_length();
     test_reset_drain();
@@ -1642,6 +2121,12 @@ module tb_sched;
     test_ceiling();
     test_qr_share(qr_pp);
     test_qr_commit(qr_commit_min, qr_commit_share);
+    test_bubble_same_context(1'b1, 1'b1);
+    test_apri_mixed();
+    test_apri_withheld();
+    test_apri_single();
+    test_apri_length();
+    test_apri_reset();
     $display(
         "fairness worst deviation: %4.2f / %4.2f percentage points, %4.1f%% / %4.1f%% of the share",
         fair_pp[0], fair_pp[1], 100.0 * fair_rel[0], 100.0 * fair_rel[1]);
