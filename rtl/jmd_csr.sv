@@ -13,8 +13,8 @@ module jmd_csr
 #(
     localparam int RING_IDX_W  = 16,
     localparam int LIMIT_W     = 4,
-    localparam int FAULT_W     = 4,
-    localparam int STATS       = 5,
+    localparam int FAULT_W     = 5,
+    localparam int STATS       = 7,
     localparam int STAT_W      = 32,
     localparam int STAT_IDX_W  = $clog2(STATS),
     localparam int STRB_W      = AXIL_DW / 8,
@@ -63,6 +63,8 @@ module jmd_csr
     output logic       [    PAGES_W-1:0] o_smp_ceil         [NUM_CTX],
     output logic       [    PAGES_W-1:0] o_egr_rsv          [NUM_CTX],
     output logic       [    PAGES_W-1:0] o_egr_ceil         [NUM_CTX],
+    output logic       [    PAGES_W-1:0] o_apr_ceil         [NUM_CTX],
+    input  logic       [    PAGES_W-1:0] i_apr_free_pages,
     // contexts
     output logic       [    NUM_CTX-1:0] o_cmd_enable,
     output logic       [    NUM_CTX-1:0] o_cmd_drain,
@@ -116,6 +118,9 @@ module jmd_csr
   localparam logic [WORD_W-1:0] R_STAT_VEC = 5'h15;
   localparam logic [WORD_W-1:0] R_STAT_QR = 5'h19;
   localparam logic [WORD_W-1:0] R_STAT_CLR = 5'h1A;
+  localparam logic [WORD_W-1:0] R_APR_CEIL = 5'h1B;
+  localparam logic [WORD_W-1:0] R_STAT_APR_DROP = 5'h1C;
+  localparam logic [WORD_W-1:0] R_STAT_APR_LEN = 5'h1D;
 
   // Values
   localparam logic [AXIL_DW-1:0] ID_VALUE = 32'h4A4D_4401;
@@ -152,9 +157,11 @@ module jmd_csr
   localparam int CAPS_NT_MAX_W = 4;
   localparam int CAPS_K_MAX_LSB = 24;
   localparam int CAPS_K_MAX_W = 5;
+  localparam int CAPS_APRI = 31;
   localparam int CTRL_QUIESCE = 0;
   localparam int STATUS_QUIESCED = 0;
   localparam int POOLS_SMP_LSB = 0;
+  localparam int POOLS_APR_LSB = 8;
   localparam int POOLS_EGR_LSB = 16;
   localparam int CFG_NR_LSB = 0;
   localparam int CFG_NT_LSB = 8;
@@ -167,6 +174,7 @@ module jmd_csr
   localparam int CFG_STATUS_PENDING = 0;
   localparam int CFG_STATUS_PENDING_IDX_LSB = 16;
   localparam int SMP_CEIL_PAGES_LSB = 0;
+  localparam int APR_CEIL_PAGES_LSB = 0;
   localparam int EGR_RSV_RESERVE_LSB = 0;
   localparam int EGR_RSV_CEIL_LSB = 16;
   localparam int RING_BASE_LO_ADDR_LSB = 4;
@@ -176,6 +184,8 @@ module jmd_csr
   localparam int CTX_STATE_EPOCH_LSB = 8;
   localparam int STATE_W = $bits(ctx_state_e);
   localparam int STAT_CLR_CLEAR = 0;
+  localparam int STAT_APR_DROP = 5;
+  localparam int STAT_APR_LEN = 6;
 
   // Reset values
   localparam logic [NR_W-1:0] NR_RESET = 5'd4;
@@ -289,6 +299,7 @@ module jmd_csr
   logic  [    PAGES_W-1:0] smp_ceil_r      [NUM_CTX];
   logic  [    PAGES_W-1:0] egr_rsv_r       [NUM_CTX];
   logic  [    PAGES_W-1:0] egr_ceil_r      [NUM_CTX];
+  logic  [    PAGES_W-1:0] apr_ceil_r      [NUM_CTX];
   logic  [  BASE_LO_W-1:0] base_lo_r       [NUM_CTX];
   logic  [  BASE_HI_W-1:0] base_hi_r       [NUM_CTX];
   logic  [RING_SIZE_W-1:0] ring_size_r     [NUM_CTX];
@@ -389,7 +400,7 @@ module jmd_csr
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
     logic                  sel;
     logic                  disabled;
-    logic                  wr_reg       [R_STAT_CLR+1];
+    logic                  wr_reg       [R_APR_CEIL+1];
     logic                  commit;
     logic                  commit_ok;
     logic                  pending_live;
@@ -409,7 +420,7 @@ module jmd_csr
     assign sel = wr_valid && wr_is_ctx && wr_ctx == CTX_W'(c);
     assign disabled = i_ctx_state[c] == CTX_DISABLED;
 
-    for (genvar r = 0; r <= R_STAT_CLR; r++) begin : g_reg
+    for (genvar r = 0; r <= R_APR_CEIL; r++) begin : g_reg
       assign wr_reg[r] = sel && wr_word == WORD_W'(r);
     end
 
@@ -516,6 +527,7 @@ module jmd_csr
         smp_ceil_r[c]  <= 8'(SMP_SHARED_PAGES / 2);
         egr_rsv_r[c]   <= 8'(EGR_RSV_DEFAULT);
         egr_ceil_r[c]  <= 8'(EGR_SHARED_DEFAULT / 2);
+        apr_ceil_r[c]  <= 8'(APR_SHARED_PAGES / 2);
         base_lo_r[c]   <= '0;
         base_hi_r[c]   <= '0;
         ring_size_r[c] <= RING_SIZE_RESET;
@@ -532,6 +544,9 @@ module jmd_csr
         end
         if (wr_reg[R_SMP_CEIL] && disabled) begin
           smp_ceil_r[c] <= wr_data[SMP_CEIL_PAGES_LSB+:PAGES_W];
+        end
+        if (wr_reg[R_APR_CEIL] && disabled) begin
+          apr_ceil_r[c] <= wr_data[APR_CEIL_PAGES_LSB+:PAGES_W];
         end
         if (rsv_take[c]) begin
           egr_rsv_r[c]  <= wr_reserve;
@@ -609,6 +624,7 @@ module jmd_csr
     assign o_smp_ceil[c] = smp_ceil_r[c];
     assign o_egr_rsv[c] = egr_rsv_r[c];
     assign o_egr_ceil[c] = egr_ceil_r[c];
+    assign o_apr_ceil[c] = apr_ceil_r[c];
   end
 
   always_ff @(posedge i_clk) begin
@@ -654,12 +670,14 @@ module jmd_csr
           rd_data[CAPS_NR_MAX_LSB+:CAPS_NR_MAX_W]   = CAPS_NR_MAX_W'(NR_MAX);
           rd_data[CAPS_NT_MAX_LSB+:CAPS_NT_MAX_W]   = CAPS_NT_MAX_W'(NT_MAX);
           rd_data[CAPS_K_MAX_LSB+:CAPS_K_MAX_W]     = CAPS_K_MAX_W'(K_MAX);
+          rd_data[CAPS_APRI]                        = 1'b1;
         end
         G_CTRL:       rd_data[CTRL_QUIESCE] = quiesce_r;
         G_STATUS:     rd_data[STATUS_QUIESCED] = i_quiesced && quiesce_r;
         G_IRQ_STATUS: rd_data[NUM_CTX-1:0] = irq_status;
         G_POOLS: begin
           rd_data[POOLS_SMP_LSB+:PAGES_W] = PAGES_W'(SMP_SHARED_PAGES);
+          rd_data[POOLS_APR_LSB+:PAGES_W] = i_apr_free_pages;
           rd_data[POOLS_EGR_LSB+:PAGES_W] = PAGES_W'(RSV_SUM_W'(EGR_PAGES) - rsv_sum_r);
         end
         default:      rd_data = '0;
@@ -713,6 +731,9 @@ module jmd_csr
         R_FAULT: rd_data[FAULT_W-1:0] = i_fault_cause[rd_ctx];
         R_EVENT: rd_data[EVENTS-1:0] = event_r[rd_ctx];
         R_EVENT_EN: rd_data[EVENTS-1:0] = event_en_r[rd_ctx];
+        R_APR_CEIL: rd_data[APR_CEIL_PAGES_LSB+:PAGES_W] = apr_ceil_r[rd_ctx];
+        R_STAT_APR_DROP: rd_data = i_stat[rd_ctx][STAT_APR_DROP];
+        R_STAT_APR_LEN: rd_data = i_stat[rd_ctx][STAT_APR_LEN];
         default: begin
           if (rd_word >= R_STAT_VEC && rd_word <= R_STAT_QR) begin
             rd_data = i_stat[rd_ctx][STAT_IDX_W'(rd_word-R_STAT_VEC)];

@@ -6,11 +6,13 @@ module tb_csr;
   timeunit 1ns; timeprecision 10ps;
 
   localparam int RING_IDX_W = 16;
-  localparam int STATS = 5;
+  localparam int STATS = 7;
+  localparam int RELEASE_STATS = 5;
   localparam int LAST_CTX = NUM_CTX - 1;
   localparam int SPEC_RATE_SUM = 512;
   localparam int SMP_SHARED = SMP_PAGES - NUM_CTX * SMP_RSV_PAGES;
   localparam int EGR_SHARED = EGR_PAGES - NUM_CTX * 3;
+  localparam int APR_SHARED = NUM_CTX * 128 / 16 - NUM_CTX * 6;
 
   // Register offsets
   localparam logic [11:0] A_ID = 12'h000;
@@ -42,6 +44,8 @@ module tb_csr;
   localparam logic [11:0] R_EVENT_EN = 12'h50;
   localparam logic [11:0] R_STAT_VEC = 12'h54;
   localparam logic [11:0] R_STAT_CLR = 12'h68;
+  localparam logic [11:0] R_APR_CEIL = 12'h6C;
+  localparam logic [11:0] R_STAT_APR_DROP = 12'h70;
 
   localparam logic [31:0] CFG_RESET = 32'h1000_0204;
   localparam logic [31:0] EVT_FAULT = 32'h01;
@@ -93,13 +97,15 @@ module tb_csr;
   logic       [           7:0] smp_ceil          [NUM_CTX];
   logic       [           7:0] egr_rsv           [NUM_CTX];
   logic       [           7:0] egr_ceil          [NUM_CTX];
+  logic       [           7:0] apr_ceil          [NUM_CTX];
+  logic       [           7:0] apr_free_pages;
   logic       [   NUM_CTX-1:0] cmd_enable;
   logic       [   NUM_CTX-1:0] cmd_drain;
   logic       [   NUM_CTX-1:0] cmd_reset;
   ctx_state_e                  ctx_state         [NUM_CTX];
   logic       [   EPOCH_W-1:0] ctx_epoch         [NUM_CTX];
   logic       [   NUM_CTX-1:0] ctx_flush;
-  logic       [           3:0] fault_cause       [NUM_CTX];
+  logic       [           4:0] fault_cause       [NUM_CTX];
   logic       [   NUM_CTX-1:0] evt_fault;
   logic       [   NUM_CTX-1:0] evt_reset_done;
   logic       [   NUM_CTX-1:0] evt_drain_done;
@@ -148,6 +154,8 @@ module tb_csr;
       .o_smp_ceil         (smp_ceil),
       .o_egr_rsv          (egr_rsv),
       .o_egr_ceil         (egr_ceil),
+      .o_apr_ceil         (apr_ceil),
+      .i_apr_free_pages   (apr_free_pages),
       .o_cmd_enable       (cmd_enable),
       .o_cmd_drain        (cmd_drain),
       .o_cmd_reset        (cmd_reset),
@@ -186,6 +194,17 @@ module tb_csr;
     return 12'h100 + 12'(c) * 12'h80 + offset;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // The release counters, then STAT_APR_DROP and STAT_APR_LEN after STAT_CLR
+  // and APR_CEIL
+  function automatic logic [11:0] stat_offset(int s);
+    return s < RELEASE_STATS ? R_STAT_VEC + 12'(4 * s) : R_STAT_APR_DROP + 12'(4 * (s - RELEASE_STATS));
+  endfunction
+
+  // POOLS with the free a priori pages that the testbench drives
+  function automatic logic [31:0] pools_value(int sample, int egress);
+    return 32'(sample) | (32'(apr_free_pages) << 8) | (32'(egress) << 16);
+  endfunction
 
   function automatic logic [31:0] cfg_value(int nr, int nt, int mod, int k, int scale);
     return 32'(nr) | (32'(nt) << 8) | (32'(mod) << 12) | (32'(k) << 16) | (32'(scale) << 24);
@@ -341,12 +360,12 @@ module tb_csr;
   // Reset values of every register
   task automatic test_reset_values();
     check_reg("ID", A_ID, 32'h4A4D4401);
-    check_reg("CAPS", A_CAPS,
-              32'(NUM_CTX) | (32'(NR_MAX) << 8) | (32'(NT_MAX) << 16) | (32'(K_MAX) << 24));
+    check_reg("CAPS", A_CAPS, 32'(NUM_CTX) | (32'(NR_MAX) << 8) | (32'(NT_MAX) << 16) |
+              (32'(K_MAX) << 24) | (32'd1 << 31));
     check_reg("CTRL", A_CTRL, '0);
     check_reg("STATUS", A_STATUS, '0);
     check_reg("IRQ_STATUS", A_IRQ_STATUS, '0);
-    check_reg("POOLS", A_POOLS, 32'(SMP_SHARED) | (32'(EGR_SHARED) << 16));
+    check_reg("POOLS", A_POOLS, pools_value(SMP_SHARED, EGR_SHARED));
     check_reg("unmapped global", 12'h018, '0);
     check_reg("unmapped global", 12'h0FC, '0);
     check_reg("past the last context", ctx_addr(NUM_CTX, R_CFG), '0);
@@ -377,10 +396,12 @@ module tb_csr;
       check_reg("EVENT", ctx_addr(c, R_EVENT), '0);
       check_reg("EVENT_EN", ctx_addr(c, R_EVENT_EN), '0);
       for (int s = 0; s < STATS; s++) begin
-        check_reg("STAT", ctx_addr(c, R_STAT_VEC + 12'(4 * s)), '0);
+        check_reg("STAT", ctx_addr(c, stat_offset(s)), '0);
       end
       check_reg("STAT_CLR", ctx_addr(c, R_STAT_CLR), '0);
-      check_reg("unmapped context word", ctx_addr(c, 12'h6C), '0);
+      check_reg("APR_CEIL", ctx_addr(c, R_APR_CEIL), 32'(APR_SHARED / 2));
+      expect_eq("o_apr_ceil", 32'(apr_ceil[c]), 32'(APR_SHARED / 2));
+      check_reg("unmapped context word", ctx_addr(c, 12'h78), '0);
       check_reg("unmapped context word", ctx_addr(c, 12'h7C), '0);
     end
     if (cfg_pending_valid != '0) begin
@@ -415,11 +436,14 @@ module tb_csr;
     write(ctx_addr(c, R_RING_SIZE), 32'd13);
     write(ctx_addr(c, R_RING_SIZE), 32'd0);
     write(ctx_addr(c, R_SMP_CEIL), 32'h1234_5677);
+    write(ctx_addr(c, R_APR_CEIL), 32'h89AB_CDEF);
     check_reg("RING_BASE_LO", ctx_addr(c, R_RING_BASE_LO), base);
     check_reg("RING_BASE_HI", ctx_addr(c, R_RING_BASE_HI), 32'hA5);
     check_reg("RING_SIZE", ctx_addr(c, R_RING_SIZE), 32'd12);
     check_reg("SMP_CEIL", ctx_addr(c, R_SMP_CEIL), 32'h77);
     expect_eq("o_smp_ceil", 32'(smp_ceil[c]), 32'h77);
+    check_reg("APR_CEIL", ctx_addr(c, R_APR_CEIL), 32'hEF);
+    expect_eq("o_apr_ceil", 32'(apr_ceil[c]), 32'hEF);
     expect_eq("o_ring_size", 32'(ring_size[c]), 32'd12);
     expect_eq("o_ring_base", ring_base[c][31:0], base);
     expect_eq("o_ring_base high", 32'(ring_base[c][39:32]), 32'hA5);
@@ -433,12 +457,15 @@ module tb_csr;
     write(ctx_addr(c, R_RING_BASE_HI), 32'h3);
     write(ctx_addr(c, R_RING_SIZE), 32'd2);
     write(ctx_addr(c, R_SMP_CEIL), 32'd1);
+    write(ctx_addr(c, R_APR_CEIL), 32'd2);
     write(ctx_addr(c, R_EGR_RSV), 32'h0001_0004);
     write(ctx_addr(c, R_RING_PROD), 32'hABCD_1234);
     check_reg("RING_BASE_LO running", ctx_addr(c, R_RING_BASE_LO), base);
     check_reg("RING_BASE_HI running", ctx_addr(c, R_RING_BASE_HI), 32'hA5);
     check_reg("RING_SIZE running", ctx_addr(c, R_RING_SIZE), 32'd12);
     check_reg("SMP_CEIL running", ctx_addr(c, R_SMP_CEIL), 32'h77);
+    check_reg("APR_CEIL running", ctx_addr(c, R_APR_CEIL), 32'hEF);
+    expect_eq("o_apr_ceil running", 32'(apr_ceil[c]), 32'hEF);
     check_reg("EGR_RSV running", ctx_addr(c, R_EGR_RSV), 32'd3 | (32'(EGR_SHARED / 2) << 16));
     check_reg("no event for a write while running", ctx_addr(c, R_EVENT), 32'h0);
     check_reg("RING_PROD running", ctx_addr(c, R_RING_PROD), 32'h1234);
@@ -623,7 +650,7 @@ module tb_csr;
     int room = EGR_PAGES - others;
     write(ctx_addr(c0, R_EGR_RSV), 32'(room - 3) | 32'h0005_0000);
     check_reg("reserve up to the pool", ctx_addr(c0, R_EGR_RSV), 32'(room - 3) | 32'h0005_0000);
-    check_reg("POOLS egress at zero", A_POOLS, 32'(SMP_SHARED));
+    check_reg("POOLS egress at zero", A_POOLS, pools_value(SMP_SHARED, 0));
     write(ctx_addr(c1, R_EGR_RSV), 32'd4);
     check_reg("reserve past the pool refused", ctx_addr(c1, R_EGR_RSV),
               32'd3 | (32'(EGR_SHARED / 2) << 16));
@@ -632,12 +659,21 @@ module tb_csr;
     write(ctx_addr(c1, R_EGR_RSV), 32'd2);
     check_reg("smaller reserve taken", ctx_addr(c1, R_EGR_RSV), 32'd2);
     check_reg("no event for a reserve taken", ctx_addr(c1, R_EVENT), 32'h0);
-    check_reg("POOLS egress", A_POOLS, 32'(SMP_SHARED) | (32'd1 << 16));
+    check_reg("POOLS egress", A_POOLS, pools_value(SMP_SHARED, 1));
     expect_eq("o_egr_rsv", 32'(egr_rsv[c0]), 32'(room - 3));
     expect_eq("o_egr_ceil", 32'(egr_ceil[c0]), 32'h5);
     write(ctx_addr(c0, R_EGR_RSV), 32'd3 | (32'(EGR_SHARED / 2) << 16));
     write(ctx_addr(c1, R_EGR_RSV), 32'd3 | (32'(EGR_SHARED / 2) << 16));
-    check_reg("POOLS restored", A_POOLS, 32'(SMP_SHARED) | (32'(EGR_SHARED) << 16));
+    check_reg("POOLS restored", A_POOLS, pools_value(SMP_SHARED, EGR_SHARED));
+
+    // The free a priori pages follow the input
+    for (int k = 0; k < 4; k++) begin
+      apr_free_pages <= 8'(rng.below(APR_SHARED + 1));
+      @(posedge clk);
+      check_reg("POOLS a priori pages", A_POOLS, pools_value(SMP_SHARED, EGR_SHARED));
+    end
+    apr_free_pages <= 8'(APR_SHARED);
+    @(posedge clk);
   endtask
 
   // Committed-rate bound: the sum of 2 R + 3 over committed contexts stays
@@ -921,15 +957,15 @@ module tb_csr;
     ring_cons[c] <= 16'hBEEF;
     ctx_state[c] <= CTX_FAULTED;
     ctx_epoch[c] <= 4'hA;
-    fault_cause[c] <= 4'b1010;
+    fault_cause[c] <= 5'b11010;
     quiesced <= 1'b1;
     @(posedge clk);
     for (int s = 0; s < STATS; s++) begin
-      check_reg("STAT", ctx_addr(c, R_STAT_VEC + 12'(4 * s)), stat[c][s]);
+      check_reg("STAT", ctx_addr(c, stat_offset(s)), stat[c][s]);
     end
     check_reg("RING_CONS", ctx_addr(c, R_RING_CONS), 32'hBEEF);
     check_reg("CTX_STATE", ctx_addr(c, R_CTX_STATE), 32'h0A04);
-    check_reg("FAULT", ctx_addr(c, R_FAULT), 32'hA);
+    check_reg("FAULT", ctx_addr(c, R_FAULT), 32'h1A);
     check_reg("STATUS with CTRL.QUIESCE clear", A_STATUS, 32'h0);
     write(A_CTRL, 32'hFFFF_FFFF);
     check_reg("CTRL", A_CTRL, 32'h1);
@@ -1016,6 +1052,7 @@ module tb_csr;
     s_araddr = '0;
     s_rready = 1'b0;
     quiesced = 1'b0;
+    apr_free_pages = 8'(APR_SHARED);
     quiesced_follows = 1'b0;
     cfg_apply = '0;
     ctx_flush = '0;
