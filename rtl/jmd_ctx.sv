@@ -2,10 +2,10 @@
 //
 // Each context runs its own state machine. A reset or a drain first waits
 // until the context's work has left the units that hold it, then sends one
-// flush pulse, waits for the ingress and egress to finish their part of the
-// flush and returns the context to DISABLED with an event. Per-context
-// vector counts in flight come from the scheduler's issues and the soft
-// output's retires. Statistics are five 32-bit counters per context.
+// flush pulse, waits for the ingress, egress and a priori buffer to finish
+// their part of the flush and returns the context to DISABLED with an event.
+// Per-context vector counts in flight come from the scheduler's issues and
+// the soft output's retires. Statistics are seven 32-bit counters per context.
 module jmd_ctx
   import jmd_pkg::*;
 (
@@ -19,22 +19,27 @@ module jmd_ctx
     input  logic       [        3:0] i_fault_cause,
     input  logic                     i_len_fault,
     input  logic       [  CTX_W-1:0] i_len_fault_ctx,
+    input  logic                     i_apr_fault,
+    input  logic       [  CTX_W-1:0] i_apr_fault_ctx,
+    input  logic                     i_apr_end_fault,
+    input  logic       [  CTX_W-1:0] i_apr_end_fault_ctx,
     input  logic       [NUM_CTX-1:0] i_busy_jobq,
     input  logic       [NUM_CTX-1:0] i_busy_sqrd,
     input  logic       [NUM_CTX-1:0] i_busy_sched,
     input  logic       [NUM_CTX-1:0] i_busy_ingress,
     input  logic       [NUM_CTX-1:0] i_busy_egress,
-    input  bank_info_t               i_bank_info     [NUM_CTX][2],
+    input  logic       [NUM_CTX-1:0] i_busy_apri,
+    input  bank_info_t               i_bank_info        [NUM_CTX][2],
     input  logic                     i_issue,
     input  logic       [  CTX_W-1:0] i_issue_ctx,
     input  logic                     i_retire,
     input  logic       [  CTX_W-1:0] i_retire_ctx,
-    output ctx_state_e               o_ctx_state     [NUM_CTX],
-    output logic       [EPOCH_W-1:0] o_ctx_epoch     [NUM_CTX],
-    output logic       [EPOCH_W-1:0] o_state_epoch   [NUM_CTX],
+    output ctx_state_e               o_ctx_state        [NUM_CTX],
+    output logic       [EPOCH_W-1:0] o_ctx_epoch        [NUM_CTX],
+    output logic       [EPOCH_W-1:0] o_state_epoch      [NUM_CTX],
     output logic       [NUM_CTX-1:0] o_ctx_enable,
     output logic       [NUM_CTX-1:0] o_ctx_flush,
-    output logic       [        3:0] o_fault_cause   [NUM_CTX],
+    output logic       [        4:0] o_fault_cause      [NUM_CTX],
     output logic       [NUM_CTX-1:0] o_evt_fault,
     output logic       [NUM_CTX-1:0] o_evt_reset_done,
     output logic       [NUM_CTX-1:0] o_evt_drain_done,
@@ -48,20 +53,26 @@ module jmd_ctx
     input  logic       [  CTX_W-1:0] i_stat_blk_ctx,
     input  logic                     i_stat_qr,
     input  logic       [  CTX_W-1:0] i_stat_qr_ctx,
+    input  logic                     i_stat_apr_drop,
+    input  logic       [  CTX_W-1:0] i_stat_apr_ctx,
     input  logic       [NUM_CTX-1:0] i_stat_clr,
-    output logic       [       31:0] o_stat          [NUM_CTX][5]
+    output logic       [       31:0] o_stat             [NUM_CTX][7]
 );
 
-  localparam int CAUSE_W = 4;
+  localparam int CAUSE_W = 5;
+  localparam int JOBQ_CAUSE_W = 4;
   localparam int CAUSE_LEN_ERR = 3;
+  localparam int CAUSE_APRI_ERR = 4;
   localparam int IN_FLIGHT_W = 8;
   localparam int STAT_W = 32;
-  localparam int NUM_STATS = 5;
+  localparam int NUM_STATS = 7;
   localparam int STAT_VEC = 0;
   localparam int STAT_BLK = 1;
   localparam int STAT_DROP = 2;
   localparam int STAT_PROTO = 3;
   localparam int STAT_QR = 4;
+  localparam int STAT_APR_DROP = 5;
+  localparam int STAT_APR_LEN = 6;
 
   // Units see a grant or a flush a cycle or two after it happens, so
   // completion checks start only after this many cycles.
@@ -88,12 +99,16 @@ module jmd_ctx
   logic       [    NUM_CTX-1:0] evt_drain_done_r;
 
   logic       [    NUM_CTX-1:0] work_done;
+  logic       [    NUM_CTX-1:0] flush_busy;
 
   logic       [  NUM_STATS-1:0] stat_event;
   logic       [      CTX_W-1:0] stat_event_ctx   [NUM_STATS];
   logic       [  NUM_STATS-1:0] stat_event_r;
   logic       [      CTX_W-1:0] stat_event_ctx_r [NUM_STATS];
   logic       [     STAT_W-1:0] stat_inc         [NUM_STATS];
+  logic                         end_fault_r;
+  logic       [      CTX_W-1:0] end_fault_ctx_r;
+  logic       [     STAT_W-1:0] end_fault_inc;
   logic       [     STAT_W-1:0] stat_r           [  NUM_CTX] [NUM_STATS];
 
   // Vectors in flight
@@ -132,6 +147,8 @@ module jmd_ctx
     end
   end
 
+  assign flush_busy = i_busy_ingress | i_busy_egress | i_busy_apri;
+
   // State machines
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -164,10 +181,14 @@ module jmd_ctx
 
         cause_in = '0;
         if (i_fault && i_fault_ctx == CTX_W'(c)) begin
-          cause_in = cause_in | i_fault_cause;
+          cause_in[JOBQ_CAUSE_W-1:0] = i_fault_cause;
         end
         if (i_len_fault && i_len_fault_ctx == CTX_W'(c)) begin
           cause_in[CAUSE_LEN_ERR] = 1'b1;
+        end
+        if ((i_apr_fault && i_apr_fault_ctx == CTX_W'(c)) ||
+            (i_apr_end_fault && i_apr_end_fault_ctx == CTX_W'(c))) begin
+          cause_in[CAUSE_APRI_ERR] = 1'b1;
         end
 
         runs      = (state_r[c] == CTX_RUNNING) || (state_r[c] == CTX_DRAINING);
@@ -219,7 +240,7 @@ module jmd_ctx
             // A RESET in what would be the last RESETTING cycle keeps the
             // context RESETTING for one more cycle
             FIN_UNITS: begin
-              if (!i_busy_ingress[c] && !i_busy_egress[c] && !i_cmd_reset[c]) begin
+              if (!flush_busy[c] && !i_cmd_reset[c]) begin
                 state_r[c]          <= CTX_DISABLED;
                 cause_r[c]          <= '0;
                 finish_r[c]         <= FIN_IDLE;
@@ -252,28 +273,43 @@ module jmd_ctx
   assign stat_event[STAT_DROP] = i_stat_drop;
   assign stat_event[STAT_PROTO] = i_stat_proto;
   assign stat_event[STAT_QR] = i_stat_qr;
+  assign stat_event[STAT_APR_DROP] = i_stat_apr_drop;
+  assign stat_event[STAT_APR_LEN] = i_apr_fault;
   assign stat_event_ctx[STAT_VEC] = i_stat_vec_ctx;
   assign stat_event_ctx[STAT_BLK] = i_stat_blk_ctx;
   assign stat_event_ctx[STAT_DROP] = i_stat_ctx;
   assign stat_event_ctx[STAT_PROTO] = i_stat_ctx;
   assign stat_event_ctx[STAT_QR] = i_stat_qr_ctx;
+  assign stat_event_ctx[STAT_APR_DROP] = i_stat_apr_ctx;
+  assign stat_event_ctx[STAT_APR_LEN] = i_apr_fault_ctx;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      stat_event_r <= '0;
+      stat_event_r    <= '0;
+      end_fault_r     <= 1'b0;
+      end_fault_ctx_r <= '0;
       for (int k = 0; k < NUM_STATS; k++) begin
         stat_event_ctx_r[k] <= '0;
       end
     end else begin
       stat_event_r     <= stat_event;
       stat_event_ctx_r <= stat_event_ctx;
+      end_fault_r      <= i_apr_end_fault;
+      end_fault_ctx_r  <= i_apr_end_fault_ctx;
     end
   end
 
+  // STAT_APR_LEN has a second source, the fifth block end from jmd_apri. When
+  // both name one context they count two in one step.
   always_comb begin
     for (int k = 0; k < NUM_STATS; k++) begin
       stat_inc[k] = stat_r[stat_event_ctx_r[k]][k] + 1'b1;
     end
+    if (stat_event_r[STAT_APR_LEN] && end_fault_r
+        && end_fault_ctx_r == stat_event_ctx_r[STAT_APR_LEN]) begin
+      stat_inc[STAT_APR_LEN] = stat_r[stat_event_ctx_r[STAT_APR_LEN]][STAT_APR_LEN] + 2'd2;
+    end
+    end_fault_inc = stat_r[end_fault_ctx_r][STAT_APR_LEN] + 1'b1;
   end
 
   always_ff @(posedge i_clk) begin
@@ -290,6 +326,8 @@ module jmd_ctx
             stat_r[c][k] <= '0;
           end else if (stat_event_r[k] && stat_event_ctx_r[k] == CTX_W'(c)) begin
             stat_r[c][k] <= stat_inc[k];
+          end else if (k == STAT_APR_LEN && end_fault_r && end_fault_ctx_r == CTX_W'(c)) begin
+            stat_r[c][k] <= end_fault_inc;
           end
         end
       end

@@ -9,9 +9,15 @@ module tb_ctx;
 
   localparam int N = NUM_CTX;
   localparam int CYCLES = 300000;
-  localparam int NUM_STATS = 5;
+  localparam int NUM_STATS = 7;
   localparam int LIVENESS = 16;
   localparam int LEN_ERR = 3;
+  localparam int APRI_ERR = 4;
+
+  // Statistics events and the counter each one counts in: VEC, BLK, DROP,
+  // PROTO, QR, APR_DROP, and APR_LEN from the scheduler and from jmd_apri
+  localparam int NUM_EVENTS = 8;
+  localparam int EVENT_STAT[NUM_EVENTS] = '{0, 1, 2, 3, 4, 5, 6, 6};
 
   logic clk;
   logic rst_n;
@@ -28,11 +34,16 @@ module tb_ctx;
   logic [3:0] fault_cause;
   logic len_fault;
   logic [CTX_W-1:0] len_fault_ctx;
+  logic apr_fault;
+  logic [CTX_W-1:0] apr_fault_ctx;
+  logic apr_end_fault;
+  logic [CTX_W-1:0] apr_end_fault_ctx;
   logic [N-1:0] busy_jobq;
   logic [N-1:0] busy_sqrd;
   logic [N-1:0] busy_sched;
   logic [N-1:0] busy_ingress;
   logic [N-1:0] busy_egress;
+  logic [N-1:0] busy_apri;
   bank_info_t bank_info[N][2];
   logic issue;
   logic [CTX_W-1:0] issue_ctx;
@@ -43,7 +54,7 @@ module tb_ctx;
   logic [EPOCH_W-1:0] state_epoch[N];
   logic [N-1:0] ctx_enable;
   logic [N-1:0] ctx_flush;
-  logic [3:0] cause[N];
+  logic [4:0] cause[N];
   logic [N-1:0] evt_fault;
   logic [N-1:0] evt_reset_done;
   logic [N-1:0] evt_drain_done;
@@ -56,50 +67,59 @@ module tb_ctx;
   logic [CTX_W-1:0] stat_blk_ctx;
   logic stat_qr;
   logic [CTX_W-1:0] stat_qr_ctx;
+  logic stat_apr_drop;
+  logic [CTX_W-1:0] stat_apr_ctx;
   logic [N-1:0] stat_clr;
   logic [31:0] stat[N][NUM_STATS];
 
   jmd_ctx u_dut (
-      .i_clk           (clk),
-      .i_rst_n         (rst_n),
-      .i_cmd_enable    (cmd_enable),
-      .i_cmd_drain     (cmd_drain),
-      .i_cmd_reset     (cmd_reset),
-      .i_fault         (fault),
-      .i_fault_ctx     (fault_ctx),
-      .i_fault_cause   (fault_cause),
-      .i_len_fault     (len_fault),
-      .i_len_fault_ctx (len_fault_ctx),
-      .i_busy_jobq     (busy_jobq),
-      .i_busy_sqrd     (busy_sqrd),
-      .i_busy_sched    (busy_sched),
-      .i_busy_ingress  (busy_ingress),
-      .i_busy_egress   (busy_egress),
-      .i_bank_info     (bank_info),
-      .i_issue         (issue),
-      .i_issue_ctx     (issue_ctx),
-      .i_retire        (retire),
-      .i_retire_ctx    (retire_ctx),
-      .o_ctx_state     (ctx_state),
-      .o_ctx_epoch     (ctx_epoch),
-      .o_state_epoch   (state_epoch),
-      .o_ctx_enable    (ctx_enable),
-      .o_ctx_flush     (ctx_flush),
-      .o_fault_cause   (cause),
-      .o_evt_fault     (evt_fault),
-      .o_evt_reset_done(evt_reset_done),
-      .o_evt_drain_done(evt_drain_done),
-      .i_stat_drop     (stat_drop),
-      .i_stat_proto    (stat_proto),
-      .i_stat_ctx      (stat_ctx),
-      .i_stat_vec      (stat_vec),
-      .i_stat_vec_ctx  (stat_vec_ctx),
-      .i_stat_blk      (stat_blk),
-      .i_stat_blk_ctx  (stat_blk_ctx),
-      .i_stat_qr       (stat_qr),
-      .i_stat_qr_ctx   (stat_qr_ctx),
-      .i_stat_clr      (stat_clr),
-      .o_stat          (stat)
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_cmd_enable       (cmd_enable),
+      .i_cmd_drain        (cmd_drain),
+      .i_cmd_reset        (cmd_reset),
+      .i_fault            (fault),
+      .i_fault_ctx        (fault_ctx),
+      .i_fault_cause      (fault_cause),
+      .i_len_fault        (len_fault),
+      .i_len_fault_ctx    (len_fault_ctx),
+      .i_apr_fault        (apr_fault),
+      .i_apr_fault_ctx    (apr_fault_ctx),
+      .i_apr_end_fault    (apr_end_fault),
+      .i_apr_end_fault_ctx(apr_end_fault_ctx),
+      .i_busy_jobq        (busy_jobq),
+      .i_busy_sqrd        (busy_sqrd),
+      .i_busy_sched       (busy_sched),
+      .i_busy_ingress     (busy_ingress),
+      .i_busy_egress      (busy_egress),
+      .i_busy_apri        (busy_apri),
+      .i_bank_info        (bank_info),
+      .i_issue            (issue),
+      .i_issue_ctx        (issue_ctx),
+      .i_retire           (retire),
+      .i_retire_ctx       (retire_ctx),
+      .o_ctx_state        (ctx_state),
+      .o_ctx_epoch        (ctx_epoch),
+      .o_state_epoch      (state_epoch),
+      .o_ctx_enable       (ctx_enable),
+      .o_ctx_flush        (ctx_flush),
+      .o_fault_cause      (cause),
+      .o_evt_fault        (evt_fault),
+      .o_evt_reset_done   (evt_reset_done),
+      .o_evt_drain_done   (evt_drain_done),
+      .i_stat_drop        (stat_drop),
+      .i_stat_proto       (stat_proto),
+      .i_stat_ctx         (stat_ctx),
+      .i_stat_vec         (stat_vec),
+      .i_stat_vec_ctx     (stat_vec_ctx),
+      .i_stat_blk         (stat_blk),
+      .i_stat_blk_ctx     (stat_blk_ctx),
+      .i_stat_qr          (stat_qr),
+      .i_stat_qr_ctx      (stat_qr_ctx),
+      .i_stat_apr_drop    (stat_apr_drop),
+      .i_stat_apr_ctx     (stat_apr_ctx),
+      .i_stat_clr         (stat_clr),
+      .o_stat             (stat)
   );
 
   // Random numbers (xorshift64*)
@@ -131,14 +151,15 @@ module tb_ctx;
     bit enable;
     bit drain;
     bit reset;
-    bit [3:0] fault_bits;
+    bit [4:0] fault_bits;
     bit work_idle;
     bit banks_free;
     bit units_idle;
     ctx_state_e state;
     bit [EPOCH_W-1:0] epoch;
     bit [EPOCH_W-1:0] state_epoch;
-    bit [3:0] cause;
+    bit [4:0] cause;
+    bit apri_only;
   } ctx_view_t;
 
   ctx_view_t prev[N];
@@ -148,8 +169,8 @@ module tb_ctx;
   int busy_hold[N];
   longint model_stat[N][NUM_STATS];
   typedef struct {
-    bit valid[NUM_STATS];
-    int ctx[NUM_STATS];
+    bit valid[NUM_EVENTS];
+    int ctx[NUM_EVENTS];
     bit [N-1:0] clr;
   } stat_event_t;
   stat_event_t stat_pipe[$];
@@ -166,6 +187,9 @@ module tb_ctx;
   int cov_reset_again;
   int cov_reset_held;
   int cov_cause_cleared;
+  int cov_apri_fault;
+  int cov_len_twice;
+  int cov_apri_held;
 
   // Checks on the state each context shows now against last cycle's inputs
   task automatic check();
@@ -260,6 +284,9 @@ module tb_ctx;
       cov_drain_done += int'(evt_drain_done[c]);
 
       // Flush: once per finish, only when the context's work is done
+      if (flushed[c] && finishing && ctx_state[c] == p.state && p.apri_only) begin
+        cov_apri_held++;
+      end
       if (ctx_flush[c]) begin
         if (!finishing || flushed[c]) begin
           error($sformatf(
@@ -279,10 +306,13 @@ module tb_ctx;
       // Cause bits accumulate while running, draining or faulted, and are
       // kept until the context returns to DISABLED
       begin
-        bit [3:0] want;
+        bit [4:0] want;
         want = p.cause;
         if (!(p.reset && p.state != CTX_RESETTING) && (runs || p.state == CTX_FAULTED)) begin
           want = want | p.fault_bits;
+          if (p.fault_bits[APRI_ERR]) begin
+            cov_apri_fault++;
+          end
           if (p.state == CTX_FAULTED && p.fault_bits != '0) begin
             cov_accumulate++;
           end
@@ -321,12 +351,16 @@ module tb_ctx;
       for (int c = 0; c < N; c++) begin
         for (int k = 0; k < NUM_STATS; k++) begin
           if (clr[c]) begin
-            if (e.valid[k] && e.ctx[k] == c) begin
-              cov_clear_wins++;
-            end
             model_stat[c][k] = 0;
-          end else if (e.valid[k] && e.ctx[k] == c) begin
-            model_stat[c][k] = (model_stat[c][k] + 1) & 64'hffff_ffff;
+          end
+        end
+        for (int v = 0; v < NUM_EVENTS; v++) begin
+          if (e.valid[v] && e.ctx[v] == c) begin
+            if (clr[c]) begin
+              cov_clear_wins++;
+            end else begin
+              model_stat[c][EVENT_STAT[v]] = (model_stat[c][EVENT_STAT[v]] + 1) & 64'hffff_ffff;
+            end
           end
         end
       end
@@ -357,6 +391,10 @@ module tb_ctx;
     len_fault = 1'b0;
     fault_ctx = '0;
     len_fault_ctx = '0;
+    apr_fault = 1'b0;
+    apr_fault_ctx = '0;
+    apr_end_fault = 1'b0;
+    apr_end_fault_ctx = '0;
     fault_cause = '0;
     issue = 1'b0;
     retire = 1'b0;
@@ -376,6 +414,7 @@ module tb_ctx;
         busy_sched[c] = chance(200);
         busy_ingress[c] = chance(300);
         busy_egress[c] = chance(300);
+        busy_apri[c] = chance(300);
         for (int b = 0; b < 2; b++) begin
           bank_info[c][b].state = chance(700) ? BANK_FREE : bank_state_e'(rand_below(4));
         end
@@ -394,6 +433,18 @@ module tb_ctx;
     if (chance(20)) begin
       len_fault = 1'b1;
       len_fault_ctx = CTX_W'(rand_below(N));
+    end
+    if (chance(20)) begin
+      apr_fault = 1'b1;
+      apr_fault_ctx = CTX_W'(rand_below(N));
+    end
+    // The fifth block end, now and then for the context of a length fault
+    if (chance(20)) begin
+      apr_end_fault = 1'b1;
+      apr_end_fault_ctx = (apr_fault && chance(300)) ? apr_fault_ctx : CTX_W'(rand_below(N));
+      if (apr_fault && apr_end_fault_ctx == apr_fault_ctx) begin
+        cov_len_twice++;
+      end
     end
     begin
       int c;
@@ -420,17 +471,31 @@ module tb_ctx;
     stat_qr = chance(100);
     stat_drop = chance(100);
     stat_proto = !stat_drop && chance(100);
+    stat_apr_drop = chance(100);
     stat_ctx = CTX_W'(rand_below(N));
+    stat_apr_ctx = CTX_W'(rand_below(N));
     stat_vec_ctx = CTX_W'(rand_below(N));
     stat_blk_ctx = CTX_W'(rand_below(N));
     stat_qr_ctx = CTX_W'(rand_below(N));
-    e.valid = '{stat_vec, stat_blk, stat_drop, stat_proto, stat_qr};
+    e.valid = '{
+        stat_vec,
+        stat_blk,
+        stat_drop,
+        stat_proto,
+        stat_qr,
+        stat_apr_drop,
+        apr_fault,
+        apr_end_fault
+    };
     e.ctx = '{
         int'(stat_vec_ctx),
         int'(stat_blk_ctx),
         int'(stat_ctx),
         int'(stat_ctx),
-        int'(stat_qr_ctx)
+        int'(stat_qr_ctx),
+        int'(stat_apr_ctx),
+        int'(apr_fault_ctx),
+        int'(apr_end_fault_ctx)
     };
     e.clr = stat_clr;
     stat_pipe.push_back(e);
@@ -447,11 +512,18 @@ module tb_ctx;
       if (len_fault && int'(len_fault_ctx) == c) begin
         prev[c].fault_bits[LEN_ERR] = 1'b1;
       end
+      if (apr_fault && int'(apr_fault_ctx) == c) begin
+        prev[c].fault_bits[APRI_ERR] = 1'b1;
+      end
+      if (apr_end_fault && int'(apr_end_fault_ctx) == c) begin
+        prev[c].fault_bits[APRI_ERR] = 1'b1;
+      end
       prev[c].work_idle = in_flight[c] == (issue && int'(issue_ctx) == c ? 1 : 0)
           - (retire && int'(retire_ctx) == c ? 1 : 0) && !busy_sqrd[c] && !busy_sched[c]
           && !busy_jobq[c];
       prev[c].banks_free = bank_info[c][0].state == BANK_FREE && bank_info[c][1].state == BANK_FREE;
-      prev[c].units_idle = !busy_ingress[c] && !busy_egress[c];
+      prev[c].units_idle = !busy_ingress[c] && !busy_egress[c] && !busy_apri[c];
+      prev[c].apri_only = !busy_ingress[c] && !busy_egress[c] && busy_apri[c];
       prev[c].state = ctx_state[c];
       prev[c].epoch = ctx_epoch[c];
       prev[c].state_epoch = state_epoch[c];
@@ -482,6 +554,8 @@ module tb_ctx;
     cmd_reset = '0;
     fault = 1'b0;
     len_fault = 1'b0;
+    apr_fault = 1'b0;
+    apr_end_fault = 1'b0;
     issue = 1'b0;
     retire = 1'b0;
     stat_vec = 1'b0;
@@ -489,12 +563,14 @@ module tb_ctx;
     stat_qr = 1'b0;
     stat_drop = 1'b0;
     stat_proto = 1'b0;
+    stat_apr_drop = 1'b0;
     stat_clr = '0;
     busy_jobq = '0;
     busy_sqrd = '0;
     busy_sched = '0;
     busy_ingress = '0;
     busy_egress = '0;
+    busy_apri = '0;
     for (int c = 0; c < N; c++) begin
       bank_info[c][0] = '0;
       bank_info[c][1] = '0;
@@ -613,6 +689,8 @@ module tb_ctx;
     stat_clr = '0;
     fault = 1'b0;
     len_fault = 1'b0;
+    apr_fault = 1'b0;
+    apr_end_fault = 1'b0;
     issue = 1'b0;
     retire = 1'b0;
     stat_vec = 1'b0;
@@ -620,6 +698,7 @@ module tb_ctx;
     stat_qr = 1'b0;
     stat_drop = 1'b0;
     stat_proto = 1'b0;
+    stat_apr_drop = 1'b0;
     for (int c = 0; c < N; c++) begin
       in_flight[c] = 0;
       flushed[c] = 1'b0;
@@ -630,6 +709,7 @@ module tb_ctx;
       busy_sched[c] = 1'b0;
       busy_ingress[c] = 1'b0;
       busy_egress[c] = 1'b0;
+      busy_apri[c] = 1'b0;
       for (int b = 0; b < 2; b++) begin
         bank_info[c][b] = '0;
       end
@@ -658,10 +738,14 @@ module tb_ctx;
              cov_fault, cov_accumulate, cov_reset_wins);
     $display("statistics clears meeting an increment %0d, causes cleared at completion %0d",
              cov_clear_wins, cov_cause_cleared);
+    $display("a priori faults %0d, two length errors of one context in a cycle %0d",
+             cov_apri_fault, cov_len_twice);
+    $display("finishing cycles held by the a priori buffer alone %0d", cov_apri_held);
     directed_resets();
     if (cov_enable < 100 || cov_drain_done < 20 || cov_reset_done < 100 || cov_fault < 100
         || cov_accumulate < 20 || cov_reset_wins < 5 || cov_reset_disabled < 5
-        || cov_clear_wins < 20 || cov_reset_again < 5 || cov_cause_cleared < 5) begin
+        || cov_clear_wins < 20 || cov_reset_again < 5 || cov_cause_cleared < 5
+        || cov_apri_fault < 100 || cov_len_twice < 20 || cov_apri_held < 20) begin
       error("a case was not reached often enough");
     end
     if (errors != 0) begin
