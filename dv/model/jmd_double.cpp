@@ -176,8 +176,72 @@ std::vector<double> soft(const jmd::Mode &m, const Qr &qr, const std::vector<Sur
   return llr;
 }
 
+std::vector<double> soft(const jmd::Mode &m, const Qr &qr, const std::vector<Survivor> &list,
+                         const std::vector<double> &apriori) {
+  const int pam = m.pam();
+  const int bits = m.bits_per_dim();
+  const int count = m.llrs_per_vector();
+  if (!apriori.empty() && int(apriori.size()) != count)
+    throw std::invalid_argument("soft: a priori LLR count differs from the mode's");
+  std::vector<double> la(count, 0.0);
+  if (!apriori.empty()) la = apriori;
+  const double clamp_nats = m.llr_scale > 0 ? m.clamp * 16.0 / m.llr_scale : 0.0;
+
+  // bits of every valid entry in output order
+  std::vector<int> entries;
+  std::vector<std::vector<int>> entry_bits;
+  for (int i = 0; i < int(list.size()); i++) {
+    if (!list[i].valid) continue;
+    std::vector<int> v(count, 0);
+    for (int k = 0; k < m.nt; k++) {
+      for (int dim = 0; dim < 2; dim++) {
+        const int g = jmd::gray_of(list[i].sym[2 * k + dim], pam);
+        for (int t = 0; t < bits; t++)
+          v[qr.perm[k] * 2 * bits + dim * bits + t] = (g >> (bits - 1 - t)) & 1;
+      }
+    }
+    entries.push_back(i);
+    entry_bits.push_back(v);
+  }
+  if (entries.empty() || entries[0] != 0) throw std::invalid_argument("soft: no decision survivor");
+
+  // a posteriori metrics
+  const int n = int(entries.size());
+  std::vector<double> post(n, 0.0);
+  for (int e = 0; e < n; e++) {
+    double metric = (list[entries[e]].metric - list[0].metric) / qr.nv;
+    for (int j = 0; j < count; j++)
+      metric += entry_bits[e][j] ? std::max(la[j], 0.0) : std::max(-la[j], 0.0);
+    post[e] = metric;
+  }
+
+  std::vector<int> order(n);
+  for (int e = 0; e < n; e++) order[e] = e;
+  std::stable_sort(order.begin(), order.end(), [&](int x, int y) { return post[x] < post[y]; });
+
+  std::vector<double> llr(count, 0.0);
+  const int dec = order[0];
+  for (int j = 0; j < count; j++) {
+    const int bit0 = entry_bits[dec][j];
+    double out = bit0 ? -clamp_nats : clamp_nats;
+    for (int e : order) {
+      if (entry_bits[e][j] != bit0) {
+        out = (bit0 ? post[dec] - post[e] : post[e] - post[dec]) - la[j];
+        break;
+      }
+    }
+    llr[j] = out;
+  }
+  return llr;
+}
+
 std::vector<double> detect(const jmd::Mode &m, const Qr &qr, const std::vector<cd> &y) {
   return soft(m, qr, search(m, qr, rotate(m, qr, y)));
+}
+
+std::vector<double> detect(const jmd::Mode &m, const Qr &qr, const std::vector<cd> &y,
+                           const std::vector<double> &apriori) {
+  return soft(m, qr, search(m, qr, rotate(m, qr, y)), apriori);
 }
 
 }  // namespace jmd_double

@@ -41,6 +41,13 @@ std::vector<Survivor> search(const jmd::Mode &m, const Qr &qr, const std::vector
 // Max-log LLRs in nats, user order; a bit without a counter-hypothesis gets CLAMP / LLR_SCALE
 std::vector<double> soft(const jmd::Mode &m, const Qr &qr, const std::vector<Survivor> &list);
 
+// Extrinsic LLRs in nats with a priori LLRs in nats, same order; empty means all zero
+std::vector<double> soft(const jmd::Mode &m, const Qr &qr, const std::vector<Survivor> &list,
+                         const std::vector<double> &apriori);
+
 std::vector<double> detect(const jmd::Mode &m, const Qr &qr, const std::vector<cd> &y);
+
+std::vector<double> detect(const jmd::Mode &m, const Qr &qr, const std::vector<cd> &y,
+                           const std::vector<double> &apriori);
 
 }  // namespace jmd_double

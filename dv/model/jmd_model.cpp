@@ -23,6 +23,7 @@ constexpr int kMetricW = 22;
 constexpr int kMetricShift = 6;
 constexpr int kSigmaW = 17;
 constexpr int kLlrMax = 127;
+constexpr int64_t kPostDMax = 8191;
 constexpr int64_t kAmp[3] = {46341, 20724, 10112};
 
 int64_t rnd(int64_t x, int s) {
@@ -352,10 +353,81 @@ std::vector<int8_t> soft(const Build &b, const Mode &m, const QrResult &qr,
   return llr;
 }
 
+std::vector<int8_t> soft(const Build &b, const Mode &m, const QrResult &qr,
+                         const std::vector<Survivor> &list, const std::vector<int8_t> &apriori) {
+  check_mode(b, m);
+  if (list.empty() || !list[0].valid) throw std::invalid_argument("soft: no decision survivor");
+  const int pam = m.pam();
+  const int bits = m.bits_per_dim();
+  const int count = m.llrs_per_vector();
+  if (!apriori.empty() && int(apriori.size()) != count)
+    throw std::invalid_argument("soft: a priori LLR count differs from the mode's");
+
+  // a priori LLRs, -128 read as -127
+  std::vector<int64_t> la(count, 0);
+  for (int j = 0; j < int(apriori.size()); j++) la[j] = std::max<int64_t>(apriori[j], -kLlrMax);
+
+  // bits of every valid entry in output order
+  std::vector<int> entries;
+  std::vector<std::vector<int>> entry_bits;
+  for (int i = 0; i < int(list.size()); i++) {
+    if (!list[i].valid) continue;
+    std::vector<int> v(count, 0);
+    for (int k = 0; k < m.nt; k++) {
+      const int user = qr.perm[k];
+      for (int dim = 0; dim < 2; dim++) {
+        const int g = gray_of(list[i].sym[2 * k + dim], pam);
+        for (int t = 0; t < bits; t++)
+          v[user * 2 * bits + dim * bits + t] = (g >> (bits - 1 - t)) & 1;
+      }
+    }
+    entries.push_back(i);
+    entry_bits.push_back(v);
+  }
+
+  // a posteriori metrics
+  const int n = int(entries.size());
+  std::vector<int64_t> post(n, 0);
+  for (int e = 0; e < n; e++) {
+    const int64_t diff = list[entries[e]].metric - list[0].metric;
+    int64_t metric = std::min<int64_t>(rnd(diff * int64_t(qr.scale_m), qr.scale_s), kPostDMax);
+    for (int j = 0; j < count; j++)
+      metric += entry_bits[e][j] ? std::max<int64_t>(la[j], 0) : std::max<int64_t>(-la[j], 0);
+    post[e] = metric;
+  }
+
+  // re-sort by (m_i, list rank)
+  std::vector<int> order(n);
+  for (int e = 0; e < n; e++) order[e] = e;
+  std::stable_sort(order.begin(), order.end(), [&](int x, int y) { return post[x] < post[y]; });
+
+  std::vector<int8_t> llr(count, 0);
+  const int dec = order[0];
+  for (int j = 0; j < count; j++) {
+    const int bit0 = entry_bits[dec][j];
+    int64_t out = bit0 ? -qr.clamp : qr.clamp;
+    for (int e : order) {
+      if (entry_bits[e][j] != bit0) {
+        const int64_t ld = bit0 ? post[dec] - post[e] : post[e] - post[dec];
+        out = sat(ld - la[j], 8);
+        break;
+      }
+    }
+    llr[j] = int8_t(out);
+  }
+  return llr;
+}
+
 std::vector<int8_t> detect(const Build &b, const Mode &m, const QrResult &qr,
                            const std::vector<Cplx> &y) {
   const std::vector<int64_t> z = rotate(b, qr, y);
   return soft(b, m, qr, search(b, m, qr, z));
+}
+
+std::vector<int8_t> detect(const Build &b, const Mode &m, const QrResult &qr,
+                           const std::vector<Cplx> &y, const std::vector<int8_t> &apriori) {
+  const std::vector<int64_t> z = rotate(b, qr, y);
+  return soft(b, m, qr, search(b, m, qr, z), apriori);
 }
 
 }  // namespace jmd

@@ -118,7 +118,15 @@ std::vector<Survivor> search(const Build &b, const Mode &m, const QrResult &qr,
 std::vector<int8_t> soft(const Build &b, const Mode &m, const QrResult &qr,
                          const std::vector<Survivor> &list);
 
+// Extrinsic LLRs with a priori LLRs in the same order and units. An empty
+// apriori vector stands for all zero, which gives the LLRs of the overload above.
+std::vector<int8_t> soft(const Build &b, const Mode &m, const QrResult &qr,
+                         const std::vector<Survivor> &list, const std::vector<int8_t> &apriori);
+
 std::vector<int8_t> detect(const Build &b, const Mode &m, const QrResult &qr,
                            const std::vector<Cplx> &y);
+
+std::vector<int8_t> detect(const Build &b, const Mode &m, const QrResult &qr,
+                           const std::vector<Cplx> &y, const std::vector<int8_t> &apriori);
 
 }  // namespace jmd
