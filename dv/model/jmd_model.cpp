@@ -355,6 +355,12 @@ std::vector<int8_t> soft(const Build &b, const Mode &m, const QrResult &qr,
 
 std::vector<int8_t> soft(const Build &b, const Mode &m, const QrResult &qr,
                          const std::vector<Survivor> &list, const std::vector<int8_t> &apriori) {
+  return soft(b, m, qr, list, apriori, nullptr);
+}
+
+std::vector<int8_t> soft(const Build &b, const Mode &m, const QrResult &qr,
+                         const std::vector<Survivor> &list, const std::vector<int8_t> &apriori,
+                         SoftTrace *trace) {
   check_mode(b, m);
   if (list.empty() || !list[0].valid) throw std::invalid_argument("soft: no decision survivor");
   const int pam = m.pam();
@@ -387,19 +393,34 @@ std::vector<int8_t> soft(const Build &b, const Mode &m, const QrResult &qr,
 
   // a posteriori metrics
   const int n = int(entries.size());
+  std::vector<int64_t> chan(n, 0);
+  std::vector<int64_t> pen(n, 0);
   std::vector<int64_t> post(n, 0);
   for (int e = 0; e < n; e++) {
     const int64_t diff = list[entries[e]].metric - list[0].metric;
-    int64_t metric = std::min<int64_t>(rnd(diff * int64_t(qr.scale_m), qr.scale_s), kPostDMax);
+    chan[e] = std::min<int64_t>(rnd(diff * int64_t(qr.scale_m), qr.scale_s), kPostDMax);
     for (int j = 0; j < count; j++)
-      metric += entry_bits[e][j] ? std::max<int64_t>(la[j], 0) : std::max<int64_t>(-la[j], 0);
-    post[e] = metric;
+      pen[e] += entry_bits[e][j] ? std::max<int64_t>(la[j], 0) : std::max<int64_t>(-la[j], 0);
+    post[e] = chan[e] + pen[e];
   }
 
   // re-sort by (m_i, list rank)
   std::vector<int> order(n);
   for (int e = 0; e < n; e++) order[e] = e;
   std::stable_sort(order.begin(), order.end(), [&](int x, int y) { return post[x] < post[y]; });
+
+  if (trace) {
+    trace->d.assign(list.size(), 0);
+    trace->p.assign(list.size(), 0);
+    trace->post.assign(list.size(), 0);
+    trace->order.clear();
+    for (int e = 0; e < n; e++) {
+      trace->d[entries[e]] = chan[e];
+      trace->p[entries[e]] = pen[e];
+      trace->post[entries[e]] = post[e];
+    }
+    for (int e : order) trace->order.push_back(entries[e]);
+  }
 
   std::vector<int8_t> llr(count, 0);
   const int dec = order[0];

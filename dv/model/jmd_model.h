@@ -123,6 +123,18 @@ std::vector<int8_t> soft(const Build &b, const Mode &m, const QrResult &qr,
 std::vector<int8_t> soft(const Build &b, const Mode &m, const QrResult &qr,
                          const std::vector<Survivor> &list, const std::vector<int8_t> &apriori);
 
+// Internal soft-output state, indexed by list entry (0 for invalid entries)
+struct SoftTrace {
+  std::vector<int64_t> d;     // D_i, saturated channel term
+  std::vector<int64_t> p;     // p_i, a priori penalty
+  std::vector<int64_t> post;  // m_i = D_i + p_i
+  std::vector<int> order;     // valid list entries in the re-sorted order
+};
+
+std::vector<int8_t> soft(const Build &b, const Mode &m, const QrResult &qr,
+                         const std::vector<Survivor> &list, const std::vector<int8_t> &apriori,
+                         SoftTrace *trace);
+
 std::vector<int8_t> detect(const Build &b, const Mode &m, const QrResult &qr,
                            const std::vector<Cplx> &y);
 

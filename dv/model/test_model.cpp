@@ -804,6 +804,336 @@ void test_double() {
   check(bits_close * 100 >= bits * 97, "double: 97 % of LLRs agree within 1 + 2 %");
 }
 
+// A priori LLRs of one vector: zero, uniform, small, saturated or mixed
+std::vector<int8_t> random_apriori(std::mt19937_64 &rng, int count) {
+  static const int8_t extreme[3] = {127, -127, -128};
+  const int kind = int(rng() % 5);
+  std::vector<int8_t> la(count, 0);
+  for (auto &v : la) {
+    const int pick = kind == 4 ? int(rng() % 4) : kind;
+    if (pick == 1) v = int8_t(int(rng() % 256) - 128);
+    if (pick == 2) v = int8_t(int(rng() % 17) - 8);
+    if (pick == 3) v = extreme[rng() % 3];
+  }
+  return la;
+}
+
+struct RandomVector {
+  Mode m;
+  QrResult qr;
+  std::vector<Cplx> y;
+  std::vector<Survivor> list;
+};
+
+RandomVector random_vector(std::mt19937_64 &rng, const Build &b, Mode m) {
+  RandomVector v;
+  m.llr_scale = 1 + int(rng() % 255);
+  m.clamp = int(rng() % 128);
+  v.m = m;
+  const uint32_t nv = nv_for_snr(-5.0 + double(rng() % 400) / 10.0);
+  const auto h = random_h(rng, m.nr, m.nt);
+  std::vector<int> si, sq;
+  v.y = transmit(rng, b, m, h, nv, si, sq);
+  v.qr = sorted_qr(b, m, h, nv);
+  v.list = search(b, m, v.qr, rotate(b, v.qr, v.y));
+  return v;
+}
+
+// Every mode of both builds
+std::vector<std::pair<Build, Mode>> every_mode(std::mt19937_64 &rng) {
+  std::vector<std::pair<Build, Mode>> out;
+  for (const Build &b : {Build::full(), Build::reduced()})
+    for (int nt = 2; nt <= b.nt_max; nt++)
+      for (int mod = 0; mod < 3; mod++)
+        for (int k : {4, 8, 16}) {
+          if (k > b.k_max) continue;
+          Mode m;
+          m.nt = nt;
+          m.nr = std::max(4, nt) + int(rng() % (b.nr_max - std::max(4, nt) + 1));
+          m.mod = mod;
+          m.k = k;
+          out.push_back({b, m});
+        }
+  return out;
+}
+
+// A priori LLRs of 0, given or left empty, give the release LLRs in every mode
+void test_apriori_zero() {
+  std::mt19937_64 rng(131);
+  int vectors = 0;
+  for (const auto &[b, mode] : every_mode(rng)) {
+    for (int t = 0; t < 40; t++) {
+      const RandomVector v = random_vector(rng, b, mode);
+      const std::vector<int8_t> zero(v.m.llrs_per_vector(), 0);
+      const auto release = soft(b, v.m, v.qr, v.list);
+      check(soft(b, v.m, v.qr, v.list, zero) == release, "a priori 0: LLRs equal the release soft output");
+      check(soft(b, v.m, v.qr, v.list, {}) == release, "a priori empty: LLRs equal the release soft output");
+      check(detect(b, v.m, v.qr, v.y, zero) == release, "a priori 0: detect equals the release soft output");
+
+      SoftTrace tr;
+      soft(b, v.m, v.qr, v.list, zero, &tr);
+      std::vector<int> in_list;
+      for (int n = 0; n < int(v.list.size()); n++)
+        if (v.list[n].valid) in_list.push_back(n);
+      check(tr.order == in_list, "a priori 0: the re-sort keeps the list order");
+      vectors++;
+    }
+  }
+  std::printf("a priori 0: %d vectors in every mode of both builds\n", vectors);
+}
+
+// -128 is read as -127, in every mode
+void test_apriori_minus128() {
+  std::mt19937_64 rng(141);
+  int swapped = 0;
+  for (const auto &[b, mode] : every_mode(rng)) {
+    for (int t = 0; t < 20; t++) {
+      const RandomVector v = random_vector(rng, b, mode);
+      std::vector<int8_t> la = random_apriori(rng, v.m.llrs_per_vector());
+      for (auto &x : la)
+        if (rng() % 3 == 0) x = -127;
+      std::vector<int8_t> lb = la;
+      for (auto &x : lb)
+        if (x == -127) {
+          x = -128;
+          swapped++;
+        }
+      check(soft(b, v.m, v.qr, v.list, la) == soft(b, v.m, v.qr, v.list, lb),
+            "a priori -128 gives the LLRs of -127");
+    }
+  }
+  std::printf("a priori -128: %d LLRs replaced\n", swapped);
+  check(swapped > 1000, "a priori -128: enough values replaced");
+
+  const Build b = Build::full();
+  const RandomVector v = random_vector(rng, b, Mode{});
+  bool thrown = false;
+  try {
+    soft(b, v.m, v.qr, v.list, std::vector<int8_t>(v.m.llrs_per_vector() + 1, 0));
+  } catch (const std::invalid_argument &) {
+    thrown = true;
+  }
+  check(thrown, "a priori: a wrong LLR count is refused");
+}
+
+// Nt 2, QPSK, K 16 keeps all 16 hypotheses, so the extrinsic LLRs must equal
+// exhaustive max-log with a priori LLRs in the same integer arithmetic
+void test_apriori_exhaustive() {
+  std::mt19937_64 rng(151);
+  const Build b = Build::full();
+  const int trials = 20000;
+  int saturated = 0, moved = 0, tied = 0, big_d = 0;
+  for (int t = 0; t < trials; t++) {
+    Mode mode;
+    mode.nr = 2 + int(rng() % 15);
+    mode.nt = 2;
+    mode.mod = 0;
+    mode.k = 16;
+    const RandomVector v = random_vector(rng, b, mode);
+    const auto la = random_apriori(rng, 4);
+    SoftTrace tr;
+    const auto llr = soft(b, v.m, v.qr, v.list, la, &tr);
+    const auto z = rotate(b, v.qr, v.y);
+
+    // every hypothesis, bits in output order
+    int64_t metric[16], dterm[16], pterm[16], post[16];
+    int bit[16][4];
+    int64_t best = kMetricSat + 1;
+    for (int code = 0; code < 16; code++) {
+      int s[4];
+      for (int l = 0; l < 4; l++) s[l] = ((code >> l) & 1) ? 1 : -1;
+      int64_t acc_metric = 0;
+      for (int row = 3; row >= 0; row--) {
+        int64_t acc = z[row];
+        for (int j = row + 1; j < 4; j++) acc -= v.qr.u[row][j] * s[j];
+        const int64_t e = std::clamp<int64_t>(acc, -131071, 131071) - s[row] * v.qr.u[row][row];
+        acc_metric = std::min(acc_metric + std::min(rnd(e * e, 6), kMetricSat), kMetricSat);
+      }
+      metric[code] = acc_metric;
+      best = std::min(best, acc_metric);
+      for (int k = 0; k < 2; k++)
+        for (int dim = 0; dim < 2; dim++) bit[code][v.qr.perm[k] * 2 + dim] = s[2 * k + dim] > 0;
+    }
+    for (int code = 0; code < 16; code++) {
+      dterm[code] = std::min<int64_t>(rnd((metric[code] - best) * int64_t(v.qr.scale_m), v.qr.scale_s), 8191);
+      big_d += dterm[code] == 8191;
+      pterm[code] = 0;
+      for (int j = 0; j < 4; j++) {
+        const int a = la[j] == -128 ? -127 : la[j];
+        pterm[code] += bit[code][j] ? std::max(a, 0) : std::max(-a, 0);
+      }
+      post[code] = dterm[code] + pterm[code];
+    }
+
+    for (int j = 0; j < 4; j++) {
+      int64_t min1 = INT64_MAX, min0 = INT64_MAX;
+      for (int code = 0; code < 16; code++) (bit[code][j] ? min1 : min0) = std::min(bit[code][j] ? min1 : min0, post[code]);
+      const int a = la[j] == -128 ? -127 : la[j];
+      const int64_t ext = min1 - min0 - a;
+      saturated += ext > 127 || ext < -127;
+      const int expect = int(std::clamp<int64_t>(ext, -127, 127));
+      check(llr[j] == expect, "a priori exhaustive: LLR " + std::to_string(j) + " got " + std::to_string(llr[j]) +
+                                  " expected " + std::to_string(expect));
+    }
+
+    // the model's internal terms and its order against the same hypotheses
+    std::vector<int> code_of(16, -1);
+    for (int n = 0; n < 16; n++) {
+      int code = 0;
+      for (int l = 0; l < 4; l++) code |= (v.list[n].sym[l] > 0) << l;
+      code_of[n] = code;
+      check(tr.d[n] == dterm[code] && tr.p[n] == pterm[code] && tr.post[n] == post[code],
+            "a priori exhaustive: D, p and m of every entry");
+    }
+    bool order_ok = int(tr.order.size()) == 16;
+    for (int n = 1; order_ok && n < 16; n++) {
+      const int64_t prev = post[code_of[tr.order[n - 1]]], cur = post[code_of[tr.order[n]]];
+      order_ok = prev < cur || (prev == cur && tr.order[n - 1] < tr.order[n]);
+      tied += prev == cur;
+    }
+    check(order_ok, "a priori exhaustive: order ascending in (m, list rank)");
+    moved += order_ok && tr.order[0] != 0;
+  }
+  std::printf("a priori exhaustive: %d vectors, %d decisions moved by the a priori LLRs, %d tied neighbours, "
+              "%d saturated D, %d saturated LLRs\n",
+              trials, moved, tied, big_d, saturated);
+  check(moved > 1000 && tied > 1000 && big_d > 1000 && saturated > 1000,
+        "a priori exhaustive: moved decisions, ties and both saturations exercised");
+}
+
+// Hand-made lists with equal a posteriori metrics and bits without a counter-hypothesis
+void test_apriori_ties() {
+  const Build b = Build::full();
+  Mode m;
+  m.nr = 2;
+  m.nt = 2;
+  m.mod = 0;
+  m.k = 4;
+  m.clamp = 100;
+  QrResult qr;
+  qr.perm = {0, 1};
+  qr.scale_m = 1;
+  qr.scale_s = 0;
+  qr.clamp = m.clamp;
+
+  // entries 0 to 3 carry bits 0000, 1000, 0100 and 0010 (output order)
+  auto make_list = [&](std::vector<int64_t> metrics) {
+    std::vector<Survivor> list(b.k_max);
+    for (auto &s : list) s.sym.assign(b.levels(), 0);
+    for (int n = 0; n < 4; n++) {
+      list[n].valid = true;
+      list[n].metric = metrics[n];
+      for (int l = 0; l < 4; l++) list[n].sym[l] = (n > 0 && l == n - 1) ? 1 : -1;
+    }
+    return list;
+  };
+  struct Case {
+    std::vector<int64_t> metrics;
+    std::vector<int8_t> apriori;
+    std::vector<int> order;
+    std::vector<int8_t> llr;
+    const char *what;
+  };
+  const Case cases[] = {
+      {{0, 10, 30, 30}, {-10, 0, 0, -60}, {0, 1, 2, 3}, {10, 30, 30, 100}, "tie of the decision keeps entry 0"},
+      {{0, 10, 30, 30}, {-11, 0, 0, 0}, {1, 0, 2, 3}, {10, 31, 31, 100}, "smaller m moves ahead"},
+      {{0, 0, 0, 0}, {0, 0, 0, 0}, {0, 1, 2, 3}, {0, 0, 0, 100}, "equal metrics keep the list order"},
+      {{0, 10, 30, 30}, {0, 30, -20, 0}, {0, 1, 3, 2}, {10, 30, 30, 100}, "equal m behind the decision"},
+      {{0, 10, 30, 30}, {0, 0, 0, -128}, {0, 1, 2, 3}, {10, 30, 30, 100}, "no counter-hypothesis gives CLAMP"},
+  };
+  for (const Case &c : cases) {
+    SoftTrace tr;
+    const auto llr = soft(b, m, qr, make_list(c.metrics), c.apriori, &tr);
+    check(tr.order == c.order, std::string("a priori ties: order, ") + c.what);
+    check(llr == c.llr, std::string("a priori ties: LLRs, ") + c.what);
+  }
+}
+
+// Floating-point model: a priori 0 gives its release LLRs, and Nt 2, QPSK, K 16
+// equals exhaustive max-log with a priori LLRs
+void test_double_apriori() {
+  std::mt19937_64 rng(161);
+  const Build b = Build::full();
+  double worst = 0;
+  for (const auto &[bb, mode] : every_mode(rng)) {
+    if (bb.nt_max != b.nt_max) continue;
+    for (int t = 0; t < 20; t++) {
+      Mode m = mode;
+      const auto hq = random_h(rng, m.nr, m.nt);
+      std::vector<std::vector<cd>> h(m.nr, std::vector<cd>(m.nt));
+      for (int i = 0; i < m.nr; i++)
+        for (int j = 0; j < m.nt; j++) h[i][j] = cd(double(hq[i][j].re), double(hq[i][j].im)) / 2048.0;
+      const uint32_t nv = nv_for_snr(double(rng() % 300) / 10.0);
+      std::vector<int> si, sq;
+      const auto y = transmit(rng, b, m, hq, nv, si, sq);
+      std::vector<cd> yd(m.nr);
+      for (int i = 0; i < m.nr; i++) yd[i] = cd(double(y[i].re), double(y[i].im)) / 2048.0;
+      const auto qd = jmd_double::sorted_qr(m, h, std::ldexp(double(nv), -22));
+      const auto list = jmd_double::search(m, qd, jmd_double::rotate(m, qd, yd));
+      const auto release = jmd_double::soft(m, qd, list);
+      check(jmd_double::soft(m, qd, list, std::vector<double>(m.llrs_per_vector(), 0.0)) == release &&
+                jmd_double::soft(m, qd, list, {}) == release,
+            "double a priori 0: LLRs equal the release soft output");
+    }
+  }
+
+  for (int t = 0; t < 5000; t++) {
+    Mode m;
+    m.nr = 2 + int(rng() % 15);
+    m.nt = 2;
+    m.mod = 0;
+    m.k = 16;
+    std::vector<std::vector<cd>> h(m.nr, std::vector<cd>(2));
+    std::normal_distribution<double> g(0.0, std::sqrt(0.5));
+    for (auto &row : h)
+      for (auto &x : row) x = cd(g(rng), g(rng));
+    const double nv = std::pow(10.0, -double(rng() % 300) / 100.0);
+    std::vector<cd> y(m.nr);
+    for (auto &x : y) x = cd(g(rng), g(rng)) * 2.0;
+    std::vector<double> la(4);
+    for (auto &x : la) x = double(int(rng() % 2001) - 1000) / 100.0;
+    const auto qd = jmd_double::sorted_qr(m, h, nv);
+    const auto z = jmd_double::rotate(m, qd, y);
+    const auto llr = jmd_double::detect(m, qd, y, la);
+
+    double post[16];
+    int bit[16][4];
+    double best = INFINITY;
+    double dist[16];
+    for (int code = 0; code < 16; code++) {
+      int s[4];
+      for (int l = 0; l < 4; l++) s[l] = ((code >> l) & 1) ? 1 : -1;
+      double d = 0;
+      for (int row = 0; row < 4; row++) {
+        double e = z[row];
+        for (int j = row; j < 4; j++) e -= qd.u[row][j] * s[j];
+        d += e * e;
+      }
+      dist[code] = d;
+      best = std::min(best, d);
+      for (int k = 0; k < 2; k++)
+        for (int dim = 0; dim < 2; dim++) bit[code][qd.perm[k] * 2 + dim] = s[2 * k + dim] > 0;
+    }
+    for (int code = 0; code < 16; code++) {
+      post[code] = (dist[code] - best) / nv;
+      for (int j = 0; j < 4; j++) post[code] += bit[code][j] ? std::max(la[j], 0.0) : std::max(-la[j], 0.0);
+    }
+    for (int j = 0; j < 4; j++) {
+      double min1 = INFINITY, min0 = INFINITY;
+      for (int code = 0; code < 16; code++) {
+        if (bit[code][j])
+          min1 = std::min(min1, post[code]);
+        else
+          min0 = std::min(min0, post[code]);
+      }
+      const double expect = min1 - min0 - la[j];
+      worst = std::max(worst, std::fabs(llr[j] - expect) / (1.0 + std::fabs(expect)));
+    }
+  }
+  std::printf("double a priori exhaustive: worst relative error %.3g\n", worst);
+  check(worst < 1e-9, "double a priori: extrinsic LLRs equal exhaustive max-log");
+}
+
 }  // namespace
 
 int main() {
@@ -819,6 +1149,11 @@ int main() {
   test_qr_edges();
   test_u_layout();
   test_double();
+  test_apriori_zero();
+  test_apriori_minus128();
+  test_apriori_exhaustive();
+  test_apriori_ties();
+  test_double_apriori();
   std::printf("%d checks, %d failures\n", checks, failures);
   if (failures) {
     std::printf("FAIL\n");
