@@ -44,7 +44,7 @@ TESTS := model $(UNIT_TESTS) $(HARNESS_TESTS)
 require = command -v $(1) > /dev/null || { echo "error: $(1) not found on PATH" >&2; exit 1; }
 require_file = test -f $(1) || { echo "error: $(1) missing" >&2; exit 1; }
 
-.PHONY: all lint elab test accuracy mutants clean FORCE
+.PHONY: all lint elab test accuracy accuracy-apriori mutants clean FORCE
 
 all: lint test elab
 
@@ -133,6 +133,13 @@ test-model: $(BUILD)/model/test_model $(BUILD)/model/jmd_modeltool FORCE
 
 accuracy: $(BUILD)/model/accuracy FORCE
 	$(BUILD)/model/accuracy
+
+# Extrinsic mutual information with a priori LLRs, at the reset LLR_SCALE and at 64
+accuracy-apriori: $(BUILD)/model/accuracy FORCE
+	status=0; \
+	$(BUILD)/model/accuracy --apriori --llr-scale 16 || status=1; \
+	$(BUILD)/model/accuracy --apriori --llr-scale 64 || status=1; \
+	exit $$status
 
 # Deliberate one-line test bugs, each applied to a copy of the tree
 mutants: FORCE

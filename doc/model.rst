@@ -24,7 +24,8 @@ function        result
 ``root_list``   the list entering the first level stage
 ``level_step``  the list after one real level
 ``search``      all ``2 Nt`` level steps
-``soft``        LLRs of one vector in user order
+``soft``        LLRs of one vector in user order, extrinsic when a priori
+                LLRs are given
 ``detect``      ``rotate``, ``search`` and ``soft`` in a row
 =============== ================================================================
 
@@ -41,6 +42,36 @@ that has not been decided yet. ``level_step`` takes a row of ``U`` as its
 columns over all ``Nr + Nt`` rows of the working matrix, the norm of each
 selected column and the deficient flags. The self tests use it to rebuild
 ``[H; sigma I]``.
+
+A priori LLRs
+~~~~~~~~~~~~~
+
+``soft`` and ``detect`` have overloads that take the vector's a priori LLRs,
+``2 Nt b`` signed 8-bit values in output order and in the units of the output
+LLRs. They follow "Soft output with a priori LLRs" in ``interface.rst``. An
+empty vector stands for all zero, which is how an unflagged block is detected.
+The overloads without a priori LLRs keep the release 1.0 code, so the self
+tests can compare the two paths. A vector of the wrong length is refused.
+
+The a priori LLRs never reach the search. ``soft`` adds the penalty ``p_i`` to
+each entry's channel term ``D_i``, re-sorts the list by ``m_i`` and subtracts
+``L_A`` from the result. For example, take ``L_A = -10`` on the first bit and
+two entries at ``D = 0`` and ``D = 10`` that differ only in that bit, entry 0
+holding a 0. Both reach ``m = 10``, entry 0 stays the decision and the bit's
+output is ``0 - (-10) = 10``.
+
+An output LLR depends only on the smallest ``m`` on each side of its bit, so
+the order among equal ``m`` never shows in the LLRs. Neither does the limit of
+8191 on ``D_i``, because an entry at that limit is at least
+``8191 - 6096 = 2095`` above the decision and its bit saturates anyway. To
+check both, ``soft`` can return ``SoftTrace``, which holds ``D_i``, ``p_i``
+and ``m_i`` of every list entry and the new order.
+
+The floating-point model takes its a priori LLRs in nats as ``double`` values
+and runs the same steps without rounding or limits. ``D_i`` is
+``(d_i - d_0) / nv`` and the output is ``L_D - L_A``. A bit without a
+counter-hypothesis still gets ``CLAMP x 16 / LLR_SCALE`` nats with nothing
+subtracted.
 
 Readings of the specification
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -137,6 +168,65 @@ Near SER 1e-2 the two models decide differently on about 0.2 % of the symbols
 models see the same vectors, the gap is known to about 0.01 dB, much finer
 than the spread of either SNR figure on its own.
 
+Extrinsic information with a priori LLRs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``accuracy --apriori`` gives both models Gaussian a priori LLRs and compares
+the extrinsic mutual information of their outputs. It runs at 16 feeds, 8
+streams, 64QAM and ``K = 16``, at the SNR where the sweep above finds SER 1e-2
+(11.14 dB on the i.i.d. channel and 13.80 dB on the coupled one), with
+``CLAMP`` 127 and a new channel for each of 100,000 vectors per channel model.
+For an a priori information ``I_A`` of 0, 0.5 and 0.9 bit we take
+``sigma_A = J^-1(I_A)`` (0, 2.0435 and 3.8775), and each bit gets
+``L_A ~ N(+-sigma_A^2 / 2, sigma_A^2)`` in nats, positive for a sent 0. ``J``
+is computed by quadrature and inverted by bisection. The floating-point model
+takes these values as they are. The bit-exact model takes them times
+``LLR_SCALE / 16``, rounded and saturated to 8 bits, so the gap includes the
+quantization of the a priori LLRs.
+
+The information of each output is estimated from the sent bits as
+``I_E = 1 - E[log2(1 + exp(-x L_E))]``, with ``x = 1`` for a 0 and -1 for a 1
+and the bit-exact LLRs divided by ``LLR_SCALE / 16``. The requirement is a
+gap ``|I_E,fixed - I_E,double|`` of at most 0.02 bit at every ``I_A`` on both
+channel models. The program also fails if a sample clips, or if the bit-exact
+SER at the chosen SNR lies outside 0.8e-2 to 1.25e-2, which catches an SNR
+left stale by a change to the sweep.
+
+Measured with ``make accuracy-apriori``, which runs the program at the reset
+``LLR_SCALE`` of 16 (one LSB per nat) and at 64, and takes about 2 min with 2
+threads on a loaded machine. The SER at the chosen SNR was 1.04e-2 (i.i.d.)
+and 1.03e-2 (coupled).
+
+============= ===== ========= ========== ========= ========
+channel       I_A   LLR_SCALE I_E double I_E fixed gap
+============= ===== ========= ========== ========= ========
+iid Rayleigh  0     16        0.9927     0.9927    -0.00005
+iid Rayleigh  0.5   16        0.9945     0.9944    -0.00004
+iid Rayleigh  0.9   16        0.9953     0.9953    -0.00003
+iid Rayleigh  0     64        0.9929     0.9929    0.00000
+iid Rayleigh  0.5   64        0.9946     0.9946    0.00000
+iid Rayleigh  0.9   64        0.9955     0.9955    0.00000
+coupled beams 0     16        0.9908     0.9907    -0.00015
+coupled beams 0.5   16        0.9957     0.9955    -0.00015
+coupled beams 0.9   16        0.9967     0.9966    -0.00009
+coupled beams 0     64        0.9920     0.9920    -0.00002
+coupled beams 0.5   64        0.9968     0.9968    -0.00003
+coupled beams 0.9   64        0.9979     0.9980    0.00005
+============= ===== ========= ========== ========= ========
+
+The gaps are in bits, against a requirement of 0.02 bit, and each is known to
+about 0.0002 bit (twice the standard error over vectors, printed by the
+program). The floating-point ``I_E`` changes with ``LLR_SCALE`` because its
+``CLAMP`` in nats does.
+
+Note that this check has little power at SER 1e-2. The channel alone already
+gives about 0.99 bit, so ``I_E`` hardly moves with ``I_A``, and a bit-exact
+model that ignored its a priori LLRs entirely would still stay within
+0.02 bit. The exhaustive test of ``make test-model`` is what pins the a priori
+arithmetic down. The estimate also assumes consistent LLRs and charges a
+confident wrong LLR heavily, so at much lower SNR, where many clamped bits are
+wrong, it can go negative.
+
 Self tests and the QR check
 ---------------------------
 
@@ -152,6 +242,20 @@ tests cover zero columns, duplicated columns, rank-one and all-zero ``H``
 with ``nv = 0``, the rank threshold at a norm of 64, noise-free detection in
 both builds, the LLR scale against ``(d_c - d_0) / nv``, and the
 floating-point model.
+
+The a priori tests run in every mode of both builds. A priori LLRs of 0, or
+an empty vector, must give the release 1.0 LLRs bit for bit and keep the list
+order, and a -128 must give exactly the LLRs of -127. At ``Nt = 2``, QPSK and
+``K = 16`` the test forms ``D``, ``p`` and ``m`` of all 16 hypotheses itself
+and takes the extrinsic LLR as the smallest ``m`` with the bit at 1, less the
+smallest with the bit at 0, less ``L_A``, saturated to 127. The a priori LLRs
+are drawn as zero, uniform, small, only +127, -127 and -128, or a mix, so that
+decisions move, ``m`` ties and both ``D`` and the output saturate in
+thousands of vectors. ``SoftTrace`` must agree on ``D``, ``p``, ``m`` and an
+order ascending in ``(m, list rank)``. Hand-made lists check equal ``m`` and
+a bit without a counter-hypothesis, which keeps ``CLAMP`` whatever its
+``L_A``. The floating-point model must give its release LLRs for a priori
+LLRs of 0 and match the exhaustive max-log in doubles within 1e-9.
 
 ``make test-model`` then runs ``qr_check.py``. The script
 drives ``jmd_modeltool``, which prints the model's sorted QR of a seeded

@@ -967,7 +967,12 @@ void test_apriori_exhaustive() {
 
     for (int j = 0; j < 4; j++) {
       int64_t min1 = INT64_MAX, min0 = INT64_MAX;
-      for (int code = 0; code < 16; code++) (bit[code][j] ? min1 : min0) = std::min(bit[code][j] ? min1 : min0, post[code]);
+      for (int code = 0; code < 16; code++) {
+        if (bit[code][j])
+          min1 = std::min(min1, post[code]);
+        else
+          min0 = std::min(min0, post[code]);
+      }
       const int a = la[j] == -128 ? -127 : la[j];
       const int64_t ext = min1 - min0 - a;
       saturated += ext > 127 || ext < -127;
