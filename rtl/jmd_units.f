@@ -46,6 +46,7 @@ rtl/jmd_lvl.sv
 rtl/jmd_bmrg.sv
 rtl/jmd_level.sv
 rtl/jmd_soft_prior.sv
+rtl/jmd_soft_sort.sv
 rtl/jmd_soft.sv
 rtl/jmd_egress_pack.sv
 rtl/jmd_egress_out.sv
