@@ -1,11 +1,11 @@
-// jmd_soft against the bit-exact model on random sorted lists
+// jmd_soft against the bit-exact model on random sorted lists and a priori LLRs
 module tb_soft;
   import jmd_pkg::*;
 
   timeunit 1ns; timeprecision 10ps;
 
   localparam int FRAMES = 20000;
-  localparam int LATENCY = 9;
+  localparam int LATENCY = 10;
   localparam int LANES = K_PER_CYCLE;
   localparam logic [METRIC_W-1:0] METRIC_TOP = '1;
 
@@ -32,12 +32,25 @@ module tb_soft;
     input int level,
     input int sym
   );
+  import "DPI-C" function void soft_ref_apriori(
+    input int n,
+    input int value
+  );
   import "DPI-C" function int soft_ref_run();
   import "DPI-C" function int soft_ref_llr(input int n);
+  import "DPI-C" function int soft_ref_release_llr(input int n);
+  import "DPI-C" function int soft_ref_named(input int n);
+  import "DPI-C" function int soft_ref_tie();
+  import "DPI-C" function int soft_ref_reordered();
+  import "DPI-C" function int soft_ref_new_decision();
+
+  typedef logic [LLR_PER_VEC-1:0][LLR_W-1:0] apr_vec_t;
 
   typedef struct {
     int        cycle;
     soft_vec_t vec;
+    soft_vec_t release_vec;
+    logic      zero_apriori;
   } expect_t;
 
   logic                        clk;
@@ -45,6 +58,8 @@ module tb_soft;
   logic                        valid_in;
   vec_tag_t                    tag_in;
   surv_t     [K_PER_CYCLE-1:0] surv_in;
+  logic                        apr_valid_in;
+  apr_vec_t                    apr_in;
   logic                        soft_rd;
   logic      [      CTX_W-1:0] soft_rd_ctx;
   logic                        soft_rd_bank;
@@ -53,15 +68,22 @@ module tb_soft;
   logic                        valid_out;
   soft_vec_t                   vec_out;
 
-  surv_t                       list         [K_MAX];
+  surv_t                       list          [K_MAX];
   soft_par_t                   par;
-  expect_t                     pending      [    $];
+  expect_t                     pending       [    $];
   int                          cycle;
   int                          errors;
   int                          checked;
   int                          clamped;
   int                          saturated;
   int                          unnamed;
+  int                          unnamed_llrs;
+  int                          apr_frames;
+  int                          apr_kinds     [    8];
+  int                          ties;
+  int                          reordered;
+  int                          new_decisions;
+  int                          extrinsic;
   int                          frames_sent;
   int                          beat;
   int                          gap;
@@ -79,6 +101,8 @@ module tb_soft;
       .i_valid       (valid_in),
       .i_tag         (tag_in),
       .i_surv        (surv_in),
+      .i_apr_valid   (apr_valid_in),
+      .i_apr_llr     (apr_in),
       .o_soft_rd     (soft_rd),
       .o_soft_rd_ctx (soft_rd_ctx),
       .o_soft_rd_bank(soft_rd_bank),
@@ -111,8 +135,28 @@ module tb_soft;
     errors++;
   endfunction
 
-  // One random frame: mode, sorted list, soft parameters and the expected LLRs
-  task automatic make_frame(output vec_tag_t tag, output expect_t exp);
+  // A priori LLR of a kind: 0, any value, small, saturated, a mix of these,
+  // or all +127, all -127 or all -128
+  function automatic int apriori_value(int kind);
+    int extreme[3] = '{127, -127, -128};
+    case (kind)
+      0: return 0;
+      1: return pick(-128, 127);
+      2: return pick(-8, 8);
+      3: return extreme[pick(0, 2)];
+      4: return apriori_value(pick(0, 3));
+      5: return 127;
+      6: return -127;
+      default: return -128;
+    endcase
+  endfunction
+
+  // One random frame: mode, sorted list, soft parameters, a priori LLRs and
+  // the expected LLRs. Styles 4 to 6 take a scale of one, so that D_i is the
+  // distance or half of it. Style 4 makes metric ties likely with small
+  // distances and small a priori LLRs, style 5 spreads the distances over the
+  // whole range of D_i, and style 6 puts them at the saturation of D_i.
+  task automatic make_frame(output vec_tag_t tag, output apr_vec_t apr, output expect_t exp);
     int nt;
     int mod;
     int kval;
@@ -122,6 +166,7 @@ module tb_soft;
     int metric;
     int step;
     int count;
+    int kind;
     int perm[$];
 
     nt = pick(1, NT_MAX);
@@ -129,7 +174,7 @@ module tb_soft;
     kval = (K_MAX == 16) ? (4 << pick(0, 2)) : (4 << pick(0, 1));
     pam = 2 << mod;
     valid_count = ($urandom_range(3) == 0) ? pick(1, kval) : kval;
-    style = pick(0, 3);
+    style = pick(0, 6);
 
     tag = vec_tag_t'(noise());
     tag.nt = NT_W'(nt);
@@ -152,14 +197,20 @@ module tb_soft;
             list[i].sym[l] = SYM_W'(odd_symbol(pam));
           end
         end
-        case (pick(
-            0, 4
-        ))
-          0: step = 0;
-          1: step = pick(0, 63);
-          2: step = pick(0, 4095);
-          3: step = pick(0, 1 << 18);
-          default: step = pick(0, 1 << 21);
+        case (style)
+          4: step = pick(0, 3);
+          5: step = pick(0, 6000);
+          6: step = (i == 0) ? pick(16360, 16385) : pick(0, 3);
+          default:
+          case (pick(
+              0, 4
+          ))
+            0: step = 0;
+            1: step = pick(0, 63);
+            2: step = pick(0, 4095);
+            3: step = pick(0, 1 << 18);
+            default: step = pick(0, 1 << 21);
+          endcase
         endcase
         metric += step;
         if (metric > 32'(METRIC_TOP)) begin
@@ -189,6 +240,9 @@ module tb_soft;
     if (style == 1) begin
       par.scale_m = SCALE_M_W'(pick(0, (1 << SCALE_M_W) - 1));
       par.scale_s = SCALE_S_W'(pick(0, (1 << SCALE_S_W) - 1));
+    end else if (style >= 4) begin
+      par.scale_m = SCALE_M_W'(1);
+      par.scale_s = SCALE_S_W'(style == 6);
     end else begin
       int y1;
       y1 = pick(16384, 32768);
@@ -196,6 +250,18 @@ module tb_soft;
       par.scale_s = SCALE_S_W'(52 - 2 * pick(0, 19));
     end
     par.clamp = CLAMP_W'(pick(0, LLR_MAX));
+
+    // A priori LLRs in output order, zero above the vector's own
+    kind = (style != 5 && style >= 4 && pick(0, 1) == 0) ? 2 : pick(0, 7);
+    apr_kinds[kind]++;
+    apr = '0;
+    for (int n = 0; n < 2 * nt * (mod + 1); n++) begin
+      apr[n] = LLR_W'(apriori_value(kind));
+    end
+    exp.zero_apriori = apr == '0;
+    if (!exp.zero_apriori) begin
+      apr_frames++;
+    end
 
     // Model
     soft_ref_begin(int'(NUM_CTX == 4), nt, mod, kval, int'(par.clamp), int'(par.scale_m),
@@ -209,14 +275,34 @@ module tb_soft;
         soft_ref_sym(i, l, int'($signed(list[i].sym[l])));
       end
     end
+    for (int n = 0; n < 2 * nt * (mod + 1); n++) begin
+      soft_ref_apriori(n, int'($signed(apr[n])));
+    end
     count = soft_ref_run();
     if (count < 0) begin
       fail("model rejected the frame");
     end
+    ties += soft_ref_tie();
+    reordered += soft_ref_reordered();
+    new_decisions += soft_ref_new_decision();
+
+    // The a priori model gives CLAMP to the LLRs of a user that no stream
+    // names, where the release model and this unit give zero, so those LLRs
+    // are taken from the release model.
     exp.vec.tag = tag;
     exp.vec.llr = '0;
+    exp.release_vec = exp.vec;
     for (int n = 0; n < count; n++) begin
+      exp.release_vec.llr[n] = LLR_W'(soft_ref_release_llr(n));
+      if (soft_ref_named(n) == 0) begin
+        exp.vec.llr[n] = exp.release_vec.llr[n];
+        unnamed_llrs++;
+        continue;
+      end
       exp.vec.llr[n] = LLR_W'(soft_ref_llr(n));
+      if (soft_ref_llr(n) != soft_ref_release_llr(n)) begin
+        extrinsic++;
+      end
       if (soft_ref_llr(n) == int'(par.clamp) || soft_ref_llr(n) == -int'(par.clamp)) begin
         clamped++;
       end
@@ -229,29 +315,42 @@ module tb_soft;
   // Stimulus: frames at random spacing of four cycles or more
   initial begin
     vec_tag_t tag;
+    apr_vec_t apr;
     expect_t  exp;
+    logic     all_kinds;
 
     rst_n = 1'b0;
     valid_in = 1'b0;
     tag_in = '0;
     surv_in = '0;
+    apr_valid_in = 1'b0;
+    apr_in = '0;
     errors = 0;
     checked = 0;
     clamped = 0;
     saturated = 0;
     unnamed = 0;
+    unnamed_llrs = 0;
+    apr_frames = 0;
+    apr_kinds = '{default: 0};
+    ties = 0;
+    reordered = 0;
+    new_decisions = 0;
+    extrinsic = 0;
     frames_sent = 0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
 
     while (frames_sent < FRAMES) begin
-      make_frame(tag, exp);
+      make_frame(tag, apr, exp);
       exp.cycle = cycle + 1 + LATENCY;
       pending.push_back(exp);
       for (beat = 0; beat < FRAME; beat++) begin
         valid_in <= beat == 0;
-        tag_in   <= (beat == 0) ? tag : vec_tag_t'(noise());
+        tag_in <= (beat == 0) ? tag : vec_tag_t'(noise());
+        apr_valid_in <= beat == 0;
+        apr_in <= (beat == 0) ? apr : apr_vec_t'({noise(), noise()});
         for (int lane = 0; lane < LANES; lane++) begin
           surv_in[lane] <= list[beat*LANES+lane];
         end
@@ -261,11 +360,14 @@ module tb_soft;
       gap = ($urandom_range(3) == 0) ? pick(1, 6) : 0;
       for (int g = 0; g < gap; g++) begin
         valid_in <= 1'b0;
-        surv_in  <= (K_PER_CYCLE * $bits(surv_t))'({noise(), noise()});
+        surv_in <= (K_PER_CYCLE * $bits(surv_t))'({noise(), noise()});
+        apr_valid_in <= 1'b0;
+        apr_in <= apr_vec_t'({noise(), noise()});
         @(posedge clk);
       end
     end
     valid_in <= 1'b0;
+    apr_valid_in <= 1'b0;
     repeat (LATENCY + 4) @(posedge clk);
 
     if (pending.size() != 0) begin
@@ -273,8 +375,21 @@ module tb_soft;
     end
     $display("soft: %0d frames, %0d checked, %0d clamp-sized and %0d saturated LLRs, %0d errors",
              frames_sent, checked, clamped, saturated, errors);
-    $display("soft: %0d frames with a user that no stream names", unnamed);
-    if (errors == 0 && checked == FRAMES && unnamed > 0 && clamped > 0 && saturated > 0) begin
+    $display("soft: %0d frames with a user that no stream names (%0d LLRs from the release model)",
+             unnamed, unnamed_llrs);
+    $display(
+        "soft: %0d frames with a priori LLRs, %0d with a metric tie, %0d re-sorted, %0d with a new decision",
+        apr_frames, ties, reordered, new_decisions);
+    $display(
+        "soft: %0d LLRs changed by the a priori LLRs, frames of each kind %0d %0d %0d %0d %0d %0d %0d %0d",
+        extrinsic, apr_kinds[0], apr_kinds[1], apr_kinds[2], apr_kinds[3], apr_kinds[4],
+        apr_kinds[5], apr_kinds[6], apr_kinds[7]);
+    all_kinds = 1'b1;
+    foreach (apr_kinds[kind]) begin
+      all_kinds &= apr_kinds[kind] > 0;
+    end
+    if (errors == 0 && checked == FRAMES && unnamed > 0 && clamped > 0 && saturated > 0 &&
+        all_kinds && ties > 0 && reordered > 0 && new_decisions > 0 && extrinsic > 0) begin
       $display("PASS");
       $finish;
     end else begin
@@ -320,6 +435,9 @@ module tb_soft;
           end
           if (vec_out.tag != exp.vec.tag) begin
             fail("tag mismatch");
+          end
+          if (exp.zero_apriori && vec_out.llr != exp.release_vec.llr) begin
+            fail("a priori LLRs of 0 give other LLRs than the release model");
           end
           for (int n = 0; n < LLR_PER_VEC; n++) begin
             if (vec_out.llr[n] != exp.vec.llr[n]) begin
