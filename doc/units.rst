@@ -878,28 +878,88 @@ jmd_soft
 
 ``o_vec.llr[n]`` is LLR ``n`` of the vector in stream order, the rest zero.
 
-``jmd_soft`` reads the soft store from registers one cycle after
-``i_valid``, with ``o_soft_rd_last`` equal to ``i_tag.blk_last``, and keeps
-the parameters it gets in the cycle after the read. Each survivor's distance
-to the decision waits one cycle for the scale to arrive. The valid survivors
-must be sorted by metric, as the level chain delivers them, since the distance
-of a counter-hypothesis to the decision is taken as unsigned. Only ``perm[k]``
-for ``k < Nt`` is used, and a user that none of them names gets zero LLRs. The
-latency is exactly 9 cycles without the a priori arithmetic.
+``jmd_soft`` turns the final list and the vector's a priori LLRs into
+extrinsic LLRs with the arithmetic of the interface specification (soft
+output with a priori LLRs). We add to each entry's scaled distance the a
+priori penalty of its bits, re-sort the list by that a posteriori metric, find
+each bit's counter-hypothesis in the new order and subtract the bit's a priori
+LLR from the metric difference. The latency from ``i_valid`` to ``o_valid`` is
+exactly 10 cycles, one more than without the a priori arithmetic. A vector
+whose a priori LLRs are all zero gets the LLRs of the previous release bit for
+bit.
 
 ``i_apr_llr[n]`` is the a priori LLR ``n`` of the vector in output order, the
 order of ``o_vec.llr``, and arrives in the cycle of ``i_valid`` together with
 ``i_apr_valid``, which is high for every vector. It is zero for a vector of a
-block without the flag and above ``Nt x 2 x b``. ``jmd_soft`` permutes it to
-sorted-stream order with ``perm`` once the soft store has answered, and
-applies the arithmetic of the interface specification (soft output with a
-priori LLRs). The re-sort of 16 entries is 10 compare-exchange stages, two or
-three a cycle, and ``p_i`` can be formed from the symbols of each real level
-while the distance is scaled. The added cycles make the latency longer than
-9, and the whole path from group issue to the last LLR beat must stay within
-400 cycles at K 16, which leaves about 30 cycles to the soft output. An
-``i_apr_valid`` that differs from ``i_valid`` is a design error and is
-asserted against.
+block without the flag and above ``Nt x 2 x b``. A value of -128 is read as
+-127 when it is captured. An ``i_apr_valid`` that differs from ``i_valid`` is
+a design error and is asserted against.
+
+``jmd_soft`` reads the soft store from registers one cycle after
+``i_valid``, with ``o_soft_rd_last`` equal to ``i_tag.blk_last``, and keeps
+the parameters it gets in the cycle after the read. Each survivor's distance
+to list entry 0 waits one cycle for the scale to arrive. The valid survivors
+must be sorted by metric, as the level chain delivers them, since that
+distance is taken as unsigned. Only ``perm[k]`` for ``k < Nt`` is used, and a
+user that none of them names gets zero LLRs. When two streams name the same
+user, the later stream carries that user's bits and a priori LLRs, as in the
+output mapping. A user named by no stream would add the same penalty to every
+entry, which changes neither the order nor any metric difference, so its a
+priori LLRs are not used.
+
+The schedule below counts cycles from ``i_valid``. Beat ``b`` of the list
+(survivors ``b K_PER_CYCLE`` onwards) arrives in cycle ``b``, and frames come
+at least four cycles apart, so every register that a frame still needs
+after its next frame has started is copied on once.
+
+===== ==========================================================================
+cycle step
+===== ==========================================================================
+0     a priori LLRs captured, beat 0 captured and its distances formed
+2     soft store data, per-level penalty tables built with ``perm``
+b + 2 two 11 x 25 partial products of beat ``b``'s distances
+b + 3 their sum, and the penalties of beat ``b`` looked up and summed
+b + 4 ``m_i = min(RND(dist scale_m, scale_s), 8191) + p_i`` for beat ``b``
+8     re-sort, decision and counter-hypotheses
+9     user order, ``SAT(L_D - L_A)`` or the clamp
+10    ``o_valid``
+===== ==========================================================================
+
+The penalty table of a real level holds, for each Gray code of the level,
+the sum over its bits of ``max(0, L_A)`` for a bit at 1 and ``max(0, -L_A)``
+for a bit at 0 (at most 381 for three bits). An entry's penalty is then one
+look-up per level and a sum of ``NUM_LEVELS`` terms, 16 in the full build,
+instead of a sum over 48 bits. For example, at 16QAM with a priori LLRs 20
+and -5 on a dimension's two bits, Gray code ``10`` costs 20 + 5 = 25 and code
+``01`` costs 0.
+
+The re-sort compares all pairs of entries in one cycle (120 comparisons of
+14-bit metrics at K 16), keyed by validity, metric and list rank, so it is
+stable. The new order is kept as this matrix rather than as a moved list. The
+decision is the entry that comes before every other one. For a bit, the
+counter-hypothesis is the valid entry other than the decision that has no
+entry with the same bit value ahead of it, since every entry ahead of the
+first differing entry agrees with the decision. In cycle 9 the counter's
+metric less the decision's, or the reverse for a decision bit of 1, less
+``L_A`` is one three-input sum, saturated to -127..127.
+
+``jmd_soft`` holds the metric lanes, the user mapping and the output, and
+has two parts:
+
+==================== ==========================================================
+part                 contents
+==================== ==========================================================
+``jmd_soft_prior``   bit costs, penalty tables in user order, their placement
+                     on the sorted levels and the per-beat look-up and sum
+``jmd_soft_sort``    pairwise comparisons, decision, counter-hypothesis of
+                     every level and bit, a copy of the metrics
+==================== ==========================================================
+
+The assertions of ``jmd_soft_sort`` check that the order is a permutation of
+the entries sorted by key, and that each counter-hypothesis is the first
+entry of the new order whose bit differs from the decision's. Those of
+``jmd_soft`` and ``jmd_soft_prior`` check that no frame overwrites a register
+that the frame before it still needs.
 
 jmd_egress
 ----------
@@ -1170,7 +1230,7 @@ step                             cycles
 issue to sample word (ingress)   4
 rotation                         11
 level stage, each of NUM_LEVELS  18
-soft output                      9
+soft output                      10
 egress write to first beat       6
 ================================ ======
 
