@@ -174,9 +174,9 @@ module jmd_soft_sort
   end
 
   a_decision_one_hot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> $onehot(
-      first
-  ) && |(first & i_valid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> $onehot(first));
+  a_decision_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> |(first & i_valid));
   a_order_is_permutation :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> place_is_permutation);
   a_order_is_sorted :
