@@ -34,6 +34,7 @@ rtl/jmd_page_pool.sv
 rtl/jmd_ingress_rx.sv
 rtl/jmd_ingress_credit.sv
 rtl/jmd_ingress.sv
+rtl/jmd_apri_rx.sv
 rtl/jmd_apri_credit.sv
 rtl/jmd_rot_operand.sv
 rtl/jmd_rot_sum.sv
