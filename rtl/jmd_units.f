@@ -40,6 +40,7 @@ rtl/jmd_apri_chain.sv
 rtl/jmd_apri_write.sv
 rtl/jmd_apri_read.sv
 rtl/jmd_apri_delay.sv
+rtl/jmd_apri.sv
 rtl/jmd_rot_operand.sv
 rtl/jmd_rot_sum.sv
 rtl/jmd_rot.sv
