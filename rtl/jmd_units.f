@@ -35,6 +35,13 @@ rtl/jmd_page_pool.sv
 rtl/jmd_ingress_rx.sv
 rtl/jmd_ingress_credit.sv
 rtl/jmd_ingress.sv
+rtl/jmd_apri_rx.sv
+rtl/jmd_apri_credit.sv
+rtl/jmd_apri_chain.sv
+rtl/jmd_apri_write.sv
+rtl/jmd_apri_read.sv
+rtl/jmd_apri_delay.sv
+rtl/jmd_apri.sv
 rtl/jmd_rot_operand.sv
 rtl/jmd_rot_sum.sv
 rtl/jmd_rot.sv
