@@ -54,7 +54,8 @@ void Env::check_ports() {
                         {"o_s_wready", p.s_wready},     {"o_s_arready", p.s_arready},
                         {"o_s_bvalid", p.s_bvalid},     {"o_s_rvalid", p.s_rvalid},
                         {"o_llr_tvalid", p.llr_tvalid}, {"o_scr_valid", p.scr_valid},
-                        {"o_lab_valid", p.lab_valid},   {"o_irq", p.irq},
+                        {"o_lab_valid", p.lab_valid},   {"o_apr_tready", p.apr_tready},
+                        {"o_acr_valid", p.acr_valid},   {"o_irq", p.irq},
                         {"o_active", p.active}};
     for (const Out &o : outs)
       if (o.value) fail(std::string(o.name) + " high during the global reset");
@@ -63,9 +64,10 @@ void Env::check_ports() {
 
   // First cycles after reset
   if (since_reset_ == 0) {
-    if (!p.smp_tready || !p.m_rready || !p.s_awready || !p.s_wready || !p.s_arready)
+    if (!p.smp_tready || !p.apr_tready || !p.m_rready || !p.s_awready || !p.s_wready || !p.s_arready)
       fail("a ready output is low in the first cycle after reset (tready " +
-           std::to_string(p.smp_tready) + ", rready " + std::to_string(p.m_rready) +
+           std::to_string(p.smp_tready) + ", a priori tready " + std::to_string(p.apr_tready) + ", rready " +
+           std::to_string(p.m_rready) +
            ", awready " + std::to_string(p.s_awready) + ", wready " +
            std::to_string(p.s_wready) + ", arready " + std::to_string(p.s_arready) + ")");
     if (p.active) fail("o_active high in the first cycle after reset");
@@ -76,6 +78,7 @@ void Env::check_ports() {
     smp_tready_low++;
     if (check_tready) fail("o_smp_tready low outside reset");
   }
+  if (!p.apr_tready) fail("o_apr_tready low outside reset");
   if (!p.m_rready) fail("o_m_rready low outside reset");
 }
 

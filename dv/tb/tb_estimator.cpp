@@ -7,11 +7,12 @@
 
 namespace tb {
 
-std::vector<uint8_t> descriptor_bytes(uint64_t addr, int len) {
+std::vector<uint8_t> descriptor_bytes(uint64_t addr, int len, bool apri) {
   std::vector<uint8_t> d(16, 0);
   for (int i = 0; i < 5; i++) d[i] = uint8_t(addr >> (8 * i));
   d[8] = uint8_t(len);
   d[9] = uint8_t(len >> 8);
+  d[10] = uint8_t(apri);
   return d;
 }
 
@@ -58,8 +59,8 @@ uint64_t Estimator::place_channel(int ctx, const std::vector<uint8_t> &bytes) {
   return addr;
 }
 
-void Estimator::post(int ctx, uint64_t addr, int len, const std::vector<uint8_t> &raw) {
-  ctx_[ctx].queue.push_back(Desc{addr, len, raw});
+void Estimator::post(int ctx, uint64_t addr, int len, const std::vector<uint8_t> &raw, bool apri) {
+  ctx_[ctx].queue.push_back(Desc{addr, len, apri, raw});
 }
 
 void Estimator::restart(int ctx) {
@@ -85,7 +86,7 @@ void Estimator::tick() {
         x.queue.pop_front();
         const int slot = x.prod & (entries - 1);
         memory_.write(x.ring_base + 16 * uint64_t(slot),
-                      d.raw.empty() ? descriptor_bytes(d.addr, d.len) : d.raw);
+                      d.raw.empty() ? descriptor_bytes(d.addr, d.len, d.apri) : d.raw);
         x.slot[slot] = 1;
         x.prod++;
         room--;

@@ -22,8 +22,9 @@ class Estimator : public ReadChecker {
 
   // Places a channel block in memory and returns its address
   uint64_t place_channel(int ctx, const std::vector<uint8_t> &bytes);
-  // Queues a descriptor; raw[16] overrides the encoded one when given
-  void post(int ctx, uint64_t addr, int len, const std::vector<uint8_t> &raw = {});
+  // Queues a descriptor, with the A PRIORI flag when apri is set; raw[16]
+  // overrides the encoded one when given
+  void post(int ctx, uint64_t addr, int len, const std::vector<uint8_t> &raw = {}, bool apri = false);
 
   // Called every cycle: writes descriptors while the ring has room and rings the doorbell
   void tick();
@@ -54,6 +55,7 @@ class Estimator : public ReadChecker {
   struct Desc {
     uint64_t addr;
     int len;
+    bool apri;
     std::vector<uint8_t> raw;
   };
   struct Ctx {
@@ -81,6 +83,7 @@ class Estimator : public ReadChecker {
   std::map<uint64_t, Region> channels_;  // by start address
 };
 
-std::vector<uint8_t> descriptor_bytes(uint64_t addr, int len);
+// Bit 80 is the A PRIORI flag
+std::vector<uint8_t> descriptor_bytes(uint64_t addr, int len, bool apri = false);
 
 }  // namespace tb

@@ -55,30 +55,37 @@ Harness::Harness(Device &device, const std::string &test, uint64_t seed, const j
       sb(env, b.num_ctx),
       dec(env, b.num_ctx, sb),
       est(env, regs, memory, b.num_ctx),
+      apr(env, b.num_ctx),
       sent_counts(b.num_ctx),
       ctx_(b.num_ctx) {
   env.add(&chan);
   env.add(&memory);
   env.add(&dec);
+  env.add(&apr);
   env.add(&regs);
   env.every_cycle([this] { est.tick(); });
   memory.set_checker(&est);
-  env.watchdog(20000, [this] { return sb.pending() > 0 || chan.queued() > 0; });
+  env.watchdog(20000, [this] { return sb.pending() > 0 || chan.queued() > 0 || apr.queued() > 0; });
   env.describe = [this] { return describe(); };
-  for (int c = 0; c < num_ctx; c++) chan.credit_limit[c] = smp_space(c);
+  for (int c = 0; c < num_ctx; c++) {
+    chan.credit_limit[c] = smp_space(c);
+    apr.credit_limit[c] = apr_space(c);
+  }
 }
 
 std::string Harness::describe() const {
   std::string text = "; waiting:";
   for (int c = 0; c < num_ctx; c++) {
-    if (sb.pending(c) == 0 && chan.queued(c) == 0) continue;
+    if (sb.pending(c) == 0 && chan.queued(c) == 0 && apr.queued(c) == 0) continue;
     const ExpectedBlock *head = sb.head(c);
     std::string open;
     if (sb.open(c))
       open = " (block " + std::to_string(head->id) + " open after " + std::to_string(head->offset / 16) + " of " +
              std::to_string((head->llrs.size() + 15) / 16) + " beats)";
     text += " [ctx " + std::to_string(c) + ": " + std::to_string(sb.pending(c)) + " blocks expected" + open + ", " + std::to_string(chan.queued(c)) + " vectors queued, " +
-            std::to_string(chan.credits(c)) + " sample credits, " + std::to_string(dec.granted(c)) +
+            std::to_string(chan.credits(c)) + " sample credits, " + std::to_string(apr.queued_beats(c)) +
+            " a priori beats queued, " + std::to_string(apr.credits(c)) + " a priori credits, " +
+            std::to_string(dec.granted(c)) +
             " LLR credits, descriptors " + std::to_string(est.unposted(c)) + " unposted, prod " +
             std::to_string(est.prod(c)) + ", " + std::to_string(memory.outstanding(c)) + " reads]";
   }
@@ -92,6 +99,11 @@ int Harness::smp_space(int ctx) const {
   const int shared = pages - 4 * num_ctx;
   const int ceil = ctx_[ctx].smp_ceil > 0 ? ctx_[ctx].smp_ceil : shared / 2;
   return 16 * (4 + ceil);
+}
+
+int Harness::apr_space(int ctx) const {
+  const int ceil = ctx_[ctx].apr_ceil >= 0 ? ctx_[ctx].apr_ceil : apr_shared_pages() / 2;
+  return 32 * (6 + ceil);
 }
 
 uint32_t Harness::cfg_word(const jmd::Mode &m) const {
@@ -109,7 +121,7 @@ void Harness::start() {
   env.run(2);
   expect_reg(reg::kId, reg::kIdValue, "ID");
   const uint32_t caps = uint32_t(build.num_ctx) | uint32_t(build.nr_max) << 8 |
-                        uint32_t(build.nt_max) << 16 | uint32_t(build.k_max) << 24;
+                        uint32_t(build.nt_max) << 16 | uint32_t(build.k_max) << 24 | reg::kCapsApri;
   expect_reg(reg::kCaps, caps, "CAPS");
 }
 
@@ -139,6 +151,11 @@ void Harness::setup(int ctx, const CtxSetup &s) {
     ctx_[ctx].smp_ceil = s.smp_ceil;
   }
   chan.credit_limit[ctx] = smp_space(ctx);
+  if (s.apr_ceil >= 0) {
+    regs.write(base + reg::kAprCeil, uint32_t(s.apr_ceil));
+    ctx_[ctx].apr_ceil = s.apr_ceil;
+  }
+  apr.credit_limit[ctx] = apr_space(ctx);
   regs.write(base + reg::kEventEn, s.event_en);
   est.set_ring(ctx, ring, s.ring_log2);
   ctx_[ctx].mode = m;
@@ -148,6 +165,7 @@ void Harness::setup(int ctx, const CtxSetup &s) {
 
 void Harness::enable(int ctx) {
   chan.expect_credits(ctx);
+  apr.expect_credits(ctx);
   regs.write(reg::ctx(ctx, reg::kCtxCmd), reg::kCmdEnable);
   const uint32_t state = regs.read(reg::ctx(ctx, reg::kCtxState)) & 7;
   if (state != reg::kRunning)
@@ -174,7 +192,30 @@ std::vector<uint8_t> Harness::junk_bytes(size_t n) {
   return v;
 }
 
-Block &Harness::send(int ctx, int len, const Channel &ch) {
+namespace {
+
+// One a priori LLR for a transmitted bit
+int8_t draw_apriori(Env &env, Apri kind, int range, double mean, double scale, uint8_t bit) {
+  switch (kind) {
+    case Apri::none:
+    case Apri::zero: return 0;
+    case Apri::uniform: return int8_t(env.uniform(-range, range - 1));
+    case Apri::gaussian: {
+      std::normal_distribution<double> gauss(bit ? -mean : mean, std::sqrt(2.0 * mean));
+      return int8_t(std::clamp(std::nearbyint(gauss(env.rng()) * scale), -128.0, 127.0));
+    }
+    case Apri::saturated: {
+      const int pick = env.uniform(0, 3);
+      if (pick == 3) return bit ? int8_t(env.chance(0.5) ? -127 : -128) : int8_t(127);
+      return int8_t(pick == 0 ? 127 : pick == 1 ? -127 : -128);
+    }
+  }
+  return 0;
+}
+
+}  // namespace
+
+Block &Harness::send(int ctx, int len, const Channel &ch, Apri apri) {
   Block b;
   b.id = next_block_++;
   b.ctx = ctx;
@@ -205,7 +246,8 @@ Block &Harness::send(int ctx, int len, const Channel &ch) {
   std::vector<uint8_t> bytes = junk_bytes(channel_bytes(m));
   fill_channel_block(bytes, m, b.nv, b.h);
   b.channel_addr = est.place_channel(ctx, bytes);
-  est.post(ctx, b.channel_addr, len);
+  b.apri = apri != Apri::none;
+  est.post(ctx, b.channel_addr, len, {}, b.apri);
   b.qr = jmd::sorted_qr(build, m, b.h, b.nv);
 
   // Vectors
@@ -218,7 +260,20 @@ Block &Harness::send(int ctx, int len, const Channel &ch) {
   e.desc = b.desc;
   e.mode = m;
   e.len = len;
+  e.apri = b.apri;
   e.llrs.reserve(size_t(len) * m.llrs_per_vector());
+
+  // Each flagged block draws its own range, mean and scale, so that some a
+  // priori LLRs are weak beside the channel and some dominate it. Unflagged
+  // blocks draw nothing, to keep the stimulus of the other tests.
+  int apri_range = 128;
+  double apri_mean = 1.0, apri_scale = 8.0;
+  if (b.apri) {
+    const int ranges[3] = {4, 16, 128};
+    apri_range = ranges[env.uniform(0, 2)];
+    apri_mean = 0.2 + 6.0 * std::uniform_real_distribution<double>(0, 1)(rng);
+    apri_scale = 2.0 + 14.0 * std::uniform_real_distribution<double>(0, 1)(rng);
+  }
   b.y.resize(len);
   b.bits.resize(len);
   for (int v = 0; v < len; v++) {
@@ -253,11 +308,22 @@ Block &Harness::send(int ctx, int len, const Channel &ch) {
     chan.push(sample_vector(ctx, b.id, v, len, y));
 
     const std::vector<jmd::Cplx> ymodel(y.begin(), y.begin() + build.nr_max);
-    const std::vector<int8_t> llr = expect_fn ? expect_fn(b, ymodel) : jmd::detect(build, m, b.qr, ymodel);
+    std::vector<int8_t> llr;
+    if (b.apri) {
+      std::vector<int8_t> la(m.llrs_per_vector());
+      for (size_t n = 0; n < la.size(); n++)
+        la[n] = apri_value ? apri_value(b, v, int(n), vb[n])
+                           : draw_apriori(env, apri, apri_range, apri_mean, apri_scale, vb[n]);
+      b.apriori.insert(b.apriori.end(), la.begin(), la.end());
+      llr = expect_apri_fn ? expect_apri_fn(b, ymodel, la) : jmd::detect(build, m, b.qr, ymodel, la);
+    } else {
+      llr = expect_fn ? expect_fn(b, ymodel) : jmd::detect(build, m, b.qr, ymodel);
+    }
     e.llrs.insert(e.llrs.end(), llr.begin(), llr.end());
     b.y[v] = y;
     b.bits[v] = vb;
   }
+  if (b.apri && queue_apriori) apr.push(ctx, b.id, b.apriori);
   sb.expect(std::move(e));
   sent_counts[ctx].vectors += len;
   sent_counts[ctx].blocks++;
@@ -265,7 +331,9 @@ Block &Harness::send(int ctx, int len, const Channel &ch) {
 }
 
 void Harness::wait_done(long limit, const std::string &what) {
-  env.wait_until([this] { return sb.pending() == 0 && chan.queued() == 0 && !chan.busy(); }, limit, what);
+  env.wait_until([this] {
+    return sb.pending() == 0 && chan.queued() == 0 && !chan.busy() && apr.queued() == 0 && !apr.busy();
+  }, limit, what);
 }
 
 void Harness::wait_state(int ctx, int state, long limit) {
@@ -282,15 +350,18 @@ void Harness::wait_state(int ctx, int state, long limit) {
 
 void Harness::reset_ctx(int ctx, bool lose_blocks) {
   chan.discard(ctx);
+  apr.discard(ctx);
   est.hold[ctx] = true;
   if (lose_blocks) sb.allow_drop(ctx);
   dec.aborts_expected[ctx]++;
   const long clears = chan.clears(ctx);
+  const long apr_clears = apr.clears(ctx);
   const long aborts = dec.aborts[ctx];
   regs.write(reg::ctx(ctx, reg::kCtxCmd), reg::kCmdReset);
   wait_state(ctx, reg::kDisabled, 100000);
-  env.wait_until([&] { return dec.aborts[ctx] > aborts && chan.clears(ctx) > clears; }, 20000,
-                 "the LLR abort and sample-credit clear of context " + std::to_string(ctx) + "'s reset");
+  env.wait_until([&] {
+    return dec.aborts[ctx] > aborts && chan.clears(ctx) > clears && apr.clears(ctx) > apr_clears;
+  }, 20000, "the LLR abort and the sample and a priori credit clears of context " + std::to_string(ctx) + "'s reset");
   sb.flush(ctx, "context reset");
   est.restart(ctx);
   est.hold[ctx] = false;
@@ -311,6 +382,7 @@ void Harness::reset_ctx(int ctx, bool lose_blocks) {
 void Harness::drain_ctx(int ctx) {
   dec.aborts_expected[ctx]++;
   const long clears = chan.clears(ctx);
+  const long apr_clears = apr.clears(ctx);
   const long aborts = dec.aborts[ctx];
   regs.write(reg::ctx(ctx, reg::kCtxCmd), reg::kCmdDrain);
   const long sent = chan.sent[ctx];
@@ -318,9 +390,11 @@ void Harness::drain_ctx(int ctx) {
   info("drain of context " + std::to_string(ctx) + " complete at cycle " + std::to_string(env.cycle()) + ", " +
        std::to_string(chan.sent[ctx] - sent) + " vectors sent while draining, " +
        std::to_string(chan.credits(ctx)) + " credits left");
-  env.wait_until([&] { return dec.aborts[ctx] > aborts && chan.clears(ctx) > clears; }, 20000,
-                 "the LLR abort and sample-credit clear of context " + std::to_string(ctx) + "'s drain");
+  env.wait_until([&] {
+    return dec.aborts[ctx] > aborts && chan.clears(ctx) > clears && apr.clears(ctx) > apr_clears;
+  }, 20000, "the LLR abort and the sample and a priori credit clears of context " + std::to_string(ctx) + "'s drain");
   chan.discard(ctx);
+  apr.discard(ctx);
   est.restart(ctx);
   ctx_[ctx].desc = 0;
   const uint32_t base = reg::ctx(ctx, 0);
@@ -350,6 +424,8 @@ void Harness::finish_clean(const std::vector<int> &ctxs) {
     const uint32_t base = reg::ctx(c, 0);
     const std::string who = "ctx=" + std::to_string(c) + " ";
     check_stats(c, sent_counts[c].vectors, sent_counts[c].blocks, sent_counts[c].blocks, 0, 0);
+    expect_reg(base + reg::kStatAprDrop, uint32_t(sent_counts[c].apr_drop), who + "STAT_APR_DROP");
+    expect_reg(base + reg::kStatAprLen, uint32_t(sent_counts[c].apr_len), who + "STAT_APR_LEN");
     expect_reg(base + reg::kFault, 0, who + "FAULT");
     expect_reg(base + reg::kEvent, 0, who + "EVENT");
     expect_reg(base + reg::kCtxState, reg::kRunning | uint32_t(regs.read(base + reg::kCtxState) & 0xF00),
@@ -358,6 +434,12 @@ void Harness::finish_clean(const std::vector<int> &ctxs) {
     if (cons != est.prod(c))
       env.fail(who + "RING_CONS " + std::to_string(cons) + " after every block left, RING_PROD " +
                std::to_string(est.prod(c)));
+    // Once every stored beat is read out, the credit is the reserve less the
+    // beats of the open page. A source that never saw a grant (the stand-in) is skipped.
+    const int settled = 6 * 32 - int(apr.since_clear[c] % 32);
+    if (apr.credit_total[c] > 0 && apr.credits(c) != settled)
+      env.fail(who + std::to_string(apr.credits(c)) + " a priori credits unspent after every block left, expected " +
+               std::to_string(settled) + " with " + std::to_string(apr.since_clear[c]) + " beats stored since the last clear");
   }
   expect_reg(reg::kIrqStatus, 0, "IRQ_STATUS");
   if (env.ports().irq) env.fail("o_irq high with no event set");

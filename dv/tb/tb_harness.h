@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "jmd_model.h"
+#include "tb_apriori.h"
 #include "tb_axil.h"
 #include "tb_channelizer.h"
 #include "tb_decoder.h"
@@ -32,6 +33,10 @@ struct Channel {
   std::vector<std::vector<jmd::Cplx>> y;
 };
 
+// A priori LLRs of a flagged block: none leaves the block unflagged. Gaussian
+// LLRs follow the transmitted bits, and saturated ones are +127, -127 and -128.
+enum class Apri { none, zero, uniform, gaussian, saturated };
+
 struct Block {
   long id = 0;
   int ctx = 0;
@@ -44,10 +49,15 @@ struct Block {
   std::vector<std::vector<uint8_t>> bits;    // [vector][LLR index] transmitted bit
   jmd::QrResult qr;
   uint64_t channel_addr = 0;
+  bool apri = false;
+  std::vector<int8_t> apriori;  // [vector * LLRs per vector + n], in output order
 };
 
 // Replaces the model's LLRs of one vector as the scoreboard's expectation
 using ExpectFn = std::function<std::vector<int8_t>(const Block &, const std::vector<jmd::Cplx> &y)>;
+// The same for a flagged block, given the vector's a priori LLRs
+using ExpectApriFn = std::function<std::vector<int8_t>(const Block &, const std::vector<jmd::Cplx> &y,
+                                                       const std::vector<int8_t> &apriori)>;
 
 struct CtxSetup {
   jmd::Mode mode;
@@ -55,6 +65,7 @@ struct CtxSetup {
   int axi_limit = 2;
   int weight = 1;
   int smp_ceil = -1;  // default when negative
+  int apr_ceil = -1;  // default when negative
   uint32_t event_en = 0x1F;
 };
 
@@ -71,7 +82,14 @@ class Harness {
   Scoreboard sb;
   Decoders dec;
   Estimator est;
+  AprioriSource apr;
   ExpectFn expect_fn;
+  ExpectApriFn expect_apri_fn;
+  // Draws each a priori LLR of a flagged block in place of its kind when set
+  std::function<int8_t(const Block &, int vector, int n, uint8_t bit)> apri_value;
+  // A flagged block's a priori LLRs go to the source as it is sent; when
+  // cleared, the test pushes them itself
+  bool queue_apriori = true;
 
   // Global reset and the checks of the identification registers
   void start();
@@ -87,8 +105,9 @@ class Harness {
   // binds to the next one the harness posts.
   uint32_t commit(int ctx, const jmd::Mode &m);
 
-  // Generates a block, queues its descriptor, channel and samples, and expects its LLRs
-  Block &send(int ctx, int len, const Channel &ch = Channel{});
+  // Generates a block, queues its descriptor, channel, samples and a priori
+  // LLRs, and expects its LLRs
+  Block &send(int ctx, int len, const Channel &ch = Channel{}, Apri apri = Apri::none);
   Block &block(long id) { return blocks_.at(id); }
 
   // Runs until every expected block has left
@@ -113,16 +132,22 @@ class Harness {
   struct Counts {
     long vectors = 0;
     long blocks = 0;
+    long apr_drop = 0;
+    long apr_len = 0;
   };
   std::vector<Counts> sent_counts;
 
   int smp_space(int ctx) const;
+  // A priori beats the context can hold: its reserve and shared ceiling
+  int apr_space(int ctx) const;
+  int apr_shared_pages() const { return num_ctx * 128 / 16 - 6 * num_ctx; }
 
  private:
   struct CtxInfo {
     jmd::Mode mode;
     int desc = 0;
     int smp_ceil = 0;
+    int apr_ceil = -1;
   };
   std::vector<CtxInfo> ctx_;
   std::map<long, Block> blocks_;

@@ -44,6 +44,11 @@ class TopDevice : public tb::Device {
     t.i_s_arvalid = p.s_arvalid;
     t.i_s_araddr = p.s_araddr;
     t.i_s_rready = p.s_rready;
+    t.i_apr_tvalid = p.apr_tvalid;
+    for (int i = 0; i < 4; i++) t.i_apr_tdata[i] = p.apr_tdata[i];
+    t.i_apr_tkeep = p.apr_tkeep;
+    t.i_apr_tdest = p.apr_tdest;
+    t.i_apr_tlast = p.apr_tlast;
 
     t.i_clk = 0;
     t.eval();
@@ -76,6 +81,11 @@ class TopDevice : public tb::Device {
     p.s_rvalid = t.o_s_rvalid;
     p.s_rdata = t.o_s_rdata;
     p.s_rresp = t.o_s_rresp;
+    p.apr_tready = t.o_apr_tready;
+    p.acr_valid = t.o_acr_valid;
+    p.acr_ctx = t.o_acr_ctx;
+    p.acr_count = t.o_acr_count;
+    p.acr_clear = t.o_acr_clear;
     p.irq = t.o_irq;
     p.active = t.o_active;
   }

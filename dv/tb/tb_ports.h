@@ -37,6 +37,12 @@ struct Ports {
   uint32_t s_araddr = 0;
   bool s_rready = false;
 
+  bool apr_tvalid = false;
+  std::array<uint32_t, 4> apr_tdata{};
+  uint32_t apr_tkeep = 0;
+  uint32_t apr_tdest = 0;
+  bool apr_tlast = false;
+
   // Outputs of jmd_top
   bool smp_tready = false;
 
@@ -70,6 +76,13 @@ struct Ports {
   bool s_rvalid = false;
   uint32_t s_rdata = 0;
   uint32_t s_rresp = 0;
+
+  bool apr_tready = false;
+
+  bool acr_valid = false;
+  uint32_t acr_ctx = 0;
+  uint32_t acr_count = 0;
+  bool acr_clear = false;
 
   bool irq = false;
   bool active = false;

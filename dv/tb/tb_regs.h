@@ -38,6 +38,9 @@ constexpr uint32_t kStatDrop = 0x5C;
 constexpr uint32_t kStatProto = 0x60;
 constexpr uint32_t kStatQr = 0x64;
 constexpr uint32_t kStatClr = 0x68;
+constexpr uint32_t kAprCeil = 0x6C;
+constexpr uint32_t kStatAprDrop = 0x70;
+constexpr uint32_t kStatAprLen = 0x74;
 
 constexpr uint32_t ctx(int c, uint32_t offset) { return 0x100 + 0x80 * uint32_t(c) + offset; }
 
@@ -58,6 +61,9 @@ constexpr uint32_t kFaultAxi = 1;
 constexpr uint32_t kFaultDesc = 2;
 constexpr uint32_t kFaultRing = 4;
 constexpr uint32_t kFaultLen = 8;
+constexpr uint32_t kFaultApri = 16;
+
+constexpr uint32_t kCapsApri = 1u << 31;
 
 // RATE: sum of 2 COMMIT + 3 over committed contexts, and the least ceiling above COMMIT
 constexpr uint32_t kRateTermSumMax = 512;

@@ -11,7 +11,8 @@ std::string block_name(const ExpectedBlock &b) {
   return "ctx=" + std::to_string(b.ctx) + " block=" + std::to_string(b.id) +
          " (descriptor " + std::to_string(b.desc) + ", " + std::to_string(b.len) +
          " vectors, Nr " + std::to_string(b.mode.nr) + " Nt " + std::to_string(b.mode.nt) +
-         " mod " + std::to_string(b.mode.mod) + " K " + std::to_string(b.mode.k) + ")";
+         " mod " + std::to_string(b.mode.mod) + " K " + std::to_string(b.mode.k) +
+         (b.apri ? ", flagged)" : ")");
 }
 
 }  // namespace

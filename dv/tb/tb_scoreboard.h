@@ -16,6 +16,7 @@ struct ExpectedBlock {
   int desc = 0;   // descriptor index since the context was enabled
   jmd::Mode mode;
   int len = 0;
+  bool apri = false;
   std::vector<int8_t> llrs;  // every vector's LLRs in order
   bool may_drop = false;
   // Filled in as the block leaves

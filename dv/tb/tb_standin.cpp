@@ -45,7 +45,7 @@ uint32_t StandIn::read_reg(uint32_t a) {
     case reg::kId: return reg::kIdValue;
     case reg::kCaps:
       return uint32_t(build_.num_ctx) | uint32_t(build_.nr_max) << 8 | uint32_t(build_.nt_max) << 16 |
-             uint32_t(build_.k_max) << 24;
+             uint32_t(build_.k_max) << 24 | reg::kCapsApri;
     case reg::kIrqStatus: {
       uint32_t v = 0;
       for (int c = 0; c < num_ctx_; c++)
@@ -206,6 +206,7 @@ void StandIn::settle(Ports &p) {
   Ports &o = out_;
   const bool on = p.rst_n;
   o.smp_tready = on;
+  o.apr_tready = on;
   o.m_rready = on;
   o.s_awready = on && !have_aw_ && !bpend_;
   o.s_wready = on && !have_w_ && !bpend_;
