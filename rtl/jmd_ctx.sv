@@ -307,7 +307,7 @@ module jmd_ctx
     end
     if (stat_event_r[STAT_APR_LEN] && end_fault_r
         && end_fault_ctx_r == stat_event_ctx_r[STAT_APR_LEN]) begin
-      stat_inc[STAT_APR_LEN] = stat_r[stat_event_ctx_r[STAT_APR_LEN]][STAT_APR_LEN] + 2'd2;
+      stat_inc[STAT_APR_LEN] = stat_r[stat_event_ctx_r[STAT_APR_LEN]][STAT_APR_LEN] + STAT_W'(2);
     end
     end_fault_inc = stat_r[end_fault_ctx_r][STAT_APR_LEN] + 1'b1;
   end
