@@ -123,8 +123,13 @@ package jmd_pkg;
   localparam int APR_P_W = 13;  // a priori penalty, at most 6096
   localparam int APR_M_W = 14;  // a posteriori metric, at most 14287
 
-  // Cycles from jmd_sched o_rd_valid to jmd_soft i_valid, filled in at integration
-  localparam int APR_SOFT_DELAY = 0;
+  // Cycles from jmd_sched o_rd_valid to jmd_soft i_valid: the sample read (4),
+  // the rotation and every level stage
+`ifdef JMD_REDUCED
+  localparam int APR_SOFT_DELAY = 4 + 10 + NUM_LEVELS * 15;
+`else
+  localparam int APR_SOFT_DELAY = 4 + 11 + NUM_LEVELS * 16;
+`endif
 
   // Rotation, shared by jmd_rot and its parts
   localparam int ROT_HALF_FEEDS = NR_MAX / 2;  // multipliers on one Q^H row

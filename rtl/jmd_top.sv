@@ -2,9 +2,11 @@
 //
 // Samples are buffered per context by jmd_ingress, and jmd_sched issues one
 // vector per four-cycle frame from a group whose samples, egress space and
-// channel state are all ready. The vector is rotated, searched by a chain of
-// NUM_LEVELS level stages and turned into LLRs for jmd_egress. Channel
-// preprocessing (jmd_jobq, jmd_sqrd, jmd_chst) runs beside the pipeline.
+// channel state are all ready, and for a flagged block its a priori LLRs in
+// jmd_apri too. The vector is rotated, searched by a chain of NUM_LEVELS level
+// stages and turned into LLRs for jmd_egress by jmd_soft, which meets the
+// vector's a priori LLRs from jmd_apri there. Channel preprocessing (jmd_jobq,
+// jmd_sqrd, jmd_chst) runs beside the pipeline.
 module jmd_top
   import jmd_pkg::*;
 (
@@ -55,6 +57,20 @@ module jmd_top
     output logic                o_lab_valid,
     output logic [   CTX_W-1:0] o_lab_ctx,
 
+    // A priori stream
+    input  logic                    i_apr_tvalid,
+    output logic                    o_apr_tready,
+    input  logic [  LLR_DATA_W-1:0] i_apr_tdata,
+    input  logic [LLR_PER_BEAT-1:0] i_apr_tkeep,
+    input  logic [       CTX_W-1:0] i_apr_tdest,
+    input  logic                    i_apr_tlast,
+
+    // A priori credits
+    output logic                o_acr_valid,
+    output logic [   CTX_W-1:0] o_acr_ctx,
+    output logic [CREDIT_W-1:0] o_acr_count,
+    output logic                o_acr_clear,
+
     // AXI4-Lite slave
     input  logic               i_s_awvalid,
     output logic               o_s_awready,
@@ -87,11 +103,11 @@ module jmd_top
   logic       [    NUM_CTX-1:0]          cmd_enable;
   logic       [    NUM_CTX-1:0]          cmd_drain;
   logic       [    NUM_CTX-1:0]          cmd_reset;
-  logic       [            3:0]          fault_cause       [     NUM_CTX];
+  logic       [            4:0]          fault_cause       [     NUM_CTX];
   logic       [    NUM_CTX-1:0]          evt_fault;
   logic       [    NUM_CTX-1:0]          evt_reset_done;
   logic       [    NUM_CTX-1:0]          evt_drain_done;
-  logic       [           31:0]          stat              [     NUM_CTX] [5];
+  logic       [           31:0]          stat              [     NUM_CTX] [7];
   logic       [    NUM_CTX-1:0]          stat_clr;
 
   // Configuration
@@ -113,6 +129,8 @@ module jmd_top
   logic       [            7:0]          smp_ceil          [     NUM_CTX];
   logic       [            7:0]          egr_rsv           [     NUM_CTX];
   logic       [            7:0]          egr_ceil          [     NUM_CTX];
+  logic       [            7:0]          apr_ceil          [     NUM_CTX];
+  logic       [            7:0]          apr_free_pages;
 
   // Busy and fault reports
   logic       [    NUM_CTX-1:0]          busy_jobq;
@@ -120,11 +138,16 @@ module jmd_top
   logic       [    NUM_CTX-1:0]          busy_sched;
   logic       [    NUM_CTX-1:0]          busy_ingress;
   logic       [    NUM_CTX-1:0]          busy_egress;
+  logic       [    NUM_CTX-1:0]          busy_apri;
   logic                                  jobq_fault;
   logic       [      CTX_W-1:0]          jobq_fault_ctx;
   logic       [            3:0]          jobq_fault_cause;
   logic                                  len_fault;
   logic       [      CTX_W-1:0]          len_fault_ctx;
+  logic                                  apr_fault;
+  logic       [      CTX_W-1:0]          apr_fault_ctx;
+  logic                                  apr_end_fault;
+  logic       [      CTX_W-1:0]          apr_end_fault_ctx;
 
   // Statistics pulses
   logic                                  stat_drop;
@@ -134,6 +157,8 @@ module jmd_top
   logic       [      CTX_W-1:0]          stat_vec_ctx;
   logic                                  stat_blk;
   logic       [      CTX_W-1:0]          stat_blk_ctx;
+  logic                                  stat_apr_drop;
+  logic       [      CTX_W-1:0]          stat_apr_ctx;
 
   // Groups and issue
   logic       [    NUM_CTX-1:0]          grp_valid;
@@ -142,6 +167,15 @@ module jmd_top
   logic       [      CTX_W-1:0]          grp_take_ctx;
   logic                                  issue_valid;
   vec_tag_t                              issue_tag;
+
+  // A priori LLRs
+  logic       [  APR_CNT_W-1:0]          apr_stored        [     NUM_CTX];
+  logic       [    NUM_CTX-1:0]          apr_end_valid;
+  logic       [ APR_LLRS_W-1:0]          apr_end_llrs      [     NUM_CTX];
+  logic                                  apr_pop;
+  logic       [      CTX_W-1:0]          apr_pop_ctx;
+  logic                                  apr_soft_valid;
+  logic       [  APR_REC_W-1:0]          apr_soft_llr;
 
   // Channel state control
   bank_info_t                            bank_info         [     NUM_CTX] [2];
@@ -274,6 +308,8 @@ module jmd_top
       .o_smp_ceil         (smp_ceil),
       .o_egr_rsv          (egr_rsv),
       .o_egr_ceil         (egr_ceil),
+      .o_apr_ceil         (apr_ceil),
+      .i_apr_free_pages   (apr_free_pages),
       .o_cmd_enable       (cmd_enable),
       .o_cmd_drain        (cmd_drain),
       .o_cmd_reset        (cmd_reset),
@@ -290,46 +326,53 @@ module jmd_top
 
   // Contexts
   jmd_ctx u_ctx (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_cmd_enable    (cmd_enable),
-      .i_cmd_drain     (cmd_drain),
-      .i_cmd_reset     (cmd_reset),
-      .i_fault         (jobq_fault),
-      .i_fault_ctx     (jobq_fault_ctx),
-      .i_fault_cause   (jobq_fault_cause),
-      .i_len_fault     (len_fault),
-      .i_len_fault_ctx (len_fault_ctx),
-      .i_busy_jobq     (busy_jobq),
-      .i_busy_sqrd     (busy_sqrd),
-      .i_busy_sched    (busy_sched),
-      .i_busy_ingress  (busy_ingress),
-      .i_busy_egress   (busy_egress),
-      .i_bank_info     (bank_info),
-      .i_issue         (issue_valid),
-      .i_issue_ctx     (issue_tag.ctx),
-      .i_retire        (soft_valid),
-      .i_retire_ctx    (soft_vec.tag.ctx),
-      .o_ctx_state     (ctx_state),
-      .o_ctx_epoch     (ctx_epoch),
-      .o_state_epoch   (state_epoch),
-      .o_ctx_enable    (ctx_enable),
-      .o_ctx_flush     (ctx_flush),
-      .o_fault_cause   (fault_cause),
-      .o_evt_fault     (evt_fault),
-      .o_evt_reset_done(evt_reset_done),
-      .o_evt_drain_done(evt_drain_done),
-      .i_stat_drop     (stat_drop),
-      .i_stat_proto    (stat_proto),
-      .i_stat_ctx      (stat_ctx),
-      .i_stat_vec      (stat_vec),
-      .i_stat_vec_ctx  (stat_vec_ctx),
-      .i_stat_blk      (stat_blk),
-      .i_stat_blk_ctx  (stat_blk_ctx),
-      .i_stat_qr       (qr_done),
-      .i_stat_qr_ctx   (qr_done_ctx),
-      .i_stat_clr      (stat_clr),
-      .o_stat          (stat)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_cmd_enable       (cmd_enable),
+      .i_cmd_drain        (cmd_drain),
+      .i_cmd_reset        (cmd_reset),
+      .i_fault            (jobq_fault),
+      .i_fault_ctx        (jobq_fault_ctx),
+      .i_fault_cause      (jobq_fault_cause),
+      .i_len_fault        (len_fault),
+      .i_len_fault_ctx    (len_fault_ctx),
+      .i_apr_fault        (apr_fault),
+      .i_apr_fault_ctx    (apr_fault_ctx),
+      .i_apr_end_fault    (apr_end_fault),
+      .i_apr_end_fault_ctx(apr_end_fault_ctx),
+      .i_busy_jobq        (busy_jobq),
+      .i_busy_sqrd        (busy_sqrd),
+      .i_busy_sched       (busy_sched),
+      .i_busy_ingress     (busy_ingress),
+      .i_busy_egress      (busy_egress),
+      .i_busy_apri        (busy_apri),
+      .i_bank_info        (bank_info),
+      .i_issue            (issue_valid),
+      .i_issue_ctx        (issue_tag.ctx),
+      .i_retire           (soft_valid),
+      .i_retire_ctx       (soft_vec.tag.ctx),
+      .o_ctx_state        (ctx_state),
+      .o_ctx_epoch        (ctx_epoch),
+      .o_state_epoch      (state_epoch),
+      .o_ctx_enable       (ctx_enable),
+      .o_ctx_flush        (ctx_flush),
+      .o_fault_cause      (fault_cause),
+      .o_evt_fault        (evt_fault),
+      .o_evt_reset_done   (evt_reset_done),
+      .o_evt_drain_done   (evt_drain_done),
+      .i_stat_drop        (stat_drop),
+      .i_stat_proto       (stat_proto),
+      .i_stat_ctx         (stat_ctx),
+      .i_stat_vec         (stat_vec),
+      .i_stat_vec_ctx     (stat_vec_ctx),
+      .i_stat_blk         (stat_blk),
+      .i_stat_blk_ctx     (stat_blk_ctx),
+      .i_stat_qr          (qr_done),
+      .i_stat_qr_ctx      (qr_done_ctx),
+      .i_stat_apr_drop    (stat_apr_drop),
+      .i_stat_apr_ctx     (stat_apr_ctx),
+      .i_stat_clr         (stat_clr),
+      .o_stat             (stat)
   );
 
   // Descriptor rings and channel fetch
@@ -495,7 +538,14 @@ module jmd_top
       .i_ceil           (ceil_share),
       .o_len_fault      (len_fault),
       .o_len_fault_ctx  (len_fault_ctx),
-      .o_ctx_busy       (busy_sched)
+      .o_ctx_busy       (busy_sched),
+      .i_apr_stored     (apr_stored),
+      .i_apr_end_valid  (apr_end_valid),
+      .i_apr_end_llrs   (apr_end_llrs),
+      .o_apr_pop        (apr_pop),
+      .o_apr_pop_ctx    (apr_pop_ctx),
+      .o_apr_fault      (apr_fault),
+      .o_apr_fault_ctx  (apr_fault_ctx)
   );
 
   // Sample ingress
@@ -529,6 +579,41 @@ module jmd_top
       .o_stat_drop   (stat_drop),
       .o_stat_proto  (stat_proto),
       .o_stat_ctx    (stat_ctx)
+  );
+
+  // A priori LLRs
+  jmd_apri u_apri (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_apr_tvalid(i_apr_tvalid),
+      .o_apr_tready(o_apr_tready),
+      .i_apr_tdata (i_apr_tdata),
+      .i_apr_tkeep (i_apr_tkeep),
+      .i_apr_tdest (i_apr_tdest),
+      .i_apr_tlast (i_apr_tlast),
+      .o_acr_valid (o_acr_valid),
+      .o_acr_ctx   (o_acr_ctx),
+      .o_acr_count (o_acr_count),
+      .o_acr_clear (o_acr_clear),
+      .o_stored    (apr_stored),
+      .o_end_valid (apr_end_valid),
+      .o_end_llrs  (apr_end_llrs),
+      .i_pop       (apr_pop),
+      .i_pop_ctx   (apr_pop_ctx),
+      .i_rd_valid  (issue_valid),
+      .i_rd_tag    (issue_tag),
+      .o_soft_valid(apr_soft_valid),
+      .o_soft_llr  (apr_soft_llr),
+      .i_ctx_state (ctx_state),
+      .i_ctx_enable(ctx_enable),
+      .i_ctx_flush (ctx_flush),
+      .o_ctx_busy  (busy_apri),
+      .i_apr_ceil  (apr_ceil),
+      .o_free_pages(apr_free_pages),
+      .o_fault     (apr_end_fault),
+      .o_fault_ctx (apr_end_fault_ctx),
+      .o_stat_drop (stat_apr_drop),
+      .o_stat_ctx  (stat_apr_ctx)
   );
 
   // Rotation
@@ -580,6 +665,8 @@ module jmd_top
       .i_valid       (chain_valid[NUM_LEVELS]),
       .i_tag         (chain_tag[NUM_LEVELS]),
       .i_surv        (chain_surv[NUM_LEVELS]),
+      .i_apr_valid   (apr_soft_valid),
+      .i_apr_llr     (apr_soft_llr),
       .o_soft_rd     (soft_rd),
       .o_soft_rd_ctx (soft_rd_ctx),
       .o_soft_rd_bank(soft_rd_bank),
@@ -633,9 +720,41 @@ module jmd_top
   assert property (@(posedge i_clk) !i_rst_n |-> !o_llr_tvalid);
   a_axil_ready_low_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !(o_s_awready || o_s_wready || o_s_arready));
+  a_apr_low_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_apr_tready && !o_acr_valid);
   a_chain_frame_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       chain_valid[0] |=> !chain_valid[0] [* 3]);
+
+  // Each issue and its context, APR_SOFT_DELAY cycles on, must be the vector
+  // that reaches jmd_soft, and the a priori record must come with it
+  logic [APR_SOFT_DELAY:1] issue_delay_r;
+  logic [CTX_W-1:0] issue_ctx_delay_r[APR_SOFT_DELAY:1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issue_delay_r <= '0;
+    end else begin
+      issue_delay_r <= {issue_delay_r[APR_SOFT_DELAY-1:1], issue_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    issue_ctx_delay_r[1] <= issue_tag.ctx;
+    for (int k = 2; k <= APR_SOFT_DELAY; k++) begin
+      issue_ctx_delay_r[k] <= issue_ctx_delay_r[k-1];
+    end
+  end
+
+  a_soft_delay :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue_delay_r[APR_SOFT_DELAY] == chain_valid[NUM_LEVELS]
+      && (!chain_valid[NUM_LEVELS]
+      || issue_ctx_delay_r[APR_SOFT_DELAY] == chain_tag[NUM_LEVELS].ctx));
+
+  a_apri_record_meets_vector :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      apr_soft_valid == chain_valid[NUM_LEVELS]);
 `endif
 
 endmodule

@@ -12,7 +12,7 @@ export SYN_CORES
 # has the widest interference sum and the longest path. Of the parts of
 # jmd_lvl only jmd_lvl_cancel depends on the stage, so the other two take no
 # parameters.
-SYN_UNITS := jmd_csr jmd_ctx jmd_jobq jmd_sqrd jmd_chst jmd_sched jmd_ingress jmd_rot \
+SYN_UNITS := jmd_csr jmd_ctx jmd_jobq jmd_sqrd jmd_chst jmd_sched jmd_ingress jmd_apri jmd_rot \
 	jmd_level jmd_soft jmd_egress
 SYN_PARTS := jmd_rsqrt jmd_sqrd_scalar jmd_sqrd_ctrl jmd_sqrd_lane jmd_sqrd_tree jmd_sqrd_dp \
 	jmd_sqrd_wb jmd_sqrd_load jmd_sqrd_job jmd_sqrd_tag jmd_sqrd_matrix jmd_sqrd_operand \
@@ -51,7 +51,7 @@ SYN_PARAMS_reduced_jmd_chst_row_upper := FIRST_STAGE 4 STAGES 4
 # parts. These units only connect their parts, so every cell of the reduced
 # build is in a part. jmd_page_pool takes the sizes of its instance in
 # jmd_egress.
-SYN_PNR_UNITS ?= jmd_ctx jmd_csr jmd_sched jmd_soft jmd_jobq jmd_ingress \
+SYN_PNR_UNITS ?= jmd_ctx jmd_csr jmd_sched jmd_soft jmd_jobq jmd_ingress jmd_apri \
 	jmd_chst_control jmd_chst_qh_store jmd_chst_row_lower jmd_chst_row_upper jmd_chst_soft_store \
 	jmd_egress_rsv jmd_egress_chain jmd_egress_store jmd_page_pool jmd_egress_pack jmd_egress_out \
 	jmd_rot_operand jmd_cmul jmd_rot_sum \

@@ -1210,7 +1210,7 @@ void test_regs(Harness &h) {
   h.info("POOLS after reset: " + hex(h.regs.read(reg::kPools)));
 
   // Unmapped addresses read 0 and ignore writes
-  for (uint32_t a : {0x018u, 0x0FCu, reg::ctx(0, 0x6C), reg::ctx(0, 0x7C)}) {
+  for (uint32_t a : {0x018u, 0x0FCu, reg::ctx(0, 0x78), reg::ctx(0, 0x7C)}) {
     h.regs.write(a, 0xFFFFFFFF);
     h.expect_reg(a, 0, "unmapped address");
   }
