@@ -192,6 +192,7 @@ module tb_sched;
   int rd_len[N];
   int rd_left[N];
   bit rd_grp_blk_last[N];
+  bit ran_before[N];
   int blk_issued[N][MAX_BLOCKS];
 
   // Job queue and banks
@@ -491,11 +492,20 @@ module tb_sched;
       end
     end
 
-    // Groups cut short when their context stops
+    // Groups cut short when their context stops. The scheduler decides each
+    // vector in the cycle before the frame starts, so a context that stops
+    // in the frame's first cycle loses only that vector's read, and the rest
+    // of its group goes at the next decision.
     if (phase_ref >= 0 && cycle % FRAME_CYCLES == phase_ref) begin
       for (int c = 0; c < N; c++) begin
-        if (rd_active[c] && ctx_state[c] != CTX_RUNNING && ctx_state[c] != CTX_DRAINING) begin
+        if (rd_active[c] && !ran_before[c]) begin
           rd_active[c] = 1'b0;
+        end else if (rd_active[c] && ctx_state[c] != CTX_RUNNING && ctx_state[c] != CTX_DRAINING)
+        begin
+          rd_left[c]--;
+          if (rd_left[c] == 0) begin
+            rd_active[c] = 1'b0;
+          end
         end
       end
     end
@@ -640,6 +650,9 @@ module tb_sched;
     end
     if (apr_pop && !pop_taken) begin
       error($sformatf("pop for context %0d without a flagged block's last group", apr_pop_ctx));
+    end
+    for (int c = 0; c < N; c++) begin
+      ran_before[c] = ctx_state[c] == CTX_RUNNING || ctx_state[c] == CTX_DRAINING;
     end
 
     // Vector issue
