@@ -65,6 +65,18 @@ void wait_stop(Harness &h, int ctx, long aborts, long clears, const std::string 
                    "the LLR abort and sample-credit clear of " + what);
 }
 
+// A bad descriptor checked while DRAINING faults the context, and the drain
+// sends no clear, no abort and no DRAIN_DONE
+void check_faulted_drain(Harness &h, Deviations &d, int ctx, long aborts, long clears, const std::string &who) {
+  const long sent_aborts = h.dec.aborts[ctx] - aborts;
+  const long sent_clears = h.chan.clears(ctx) - clears;
+  h.info("drain: " + ctx_name(ctx) + " sent " + std::to_string(sent_aborts) + " LLR aborts and " +
+         std::to_string(sent_clears) + " sample-credit clears from the DRAIN to 200 cycles after FAULTED");
+  d.check(sent_aborts == 0, who + std::to_string(sent_aborts) + " LLR aborts, expected none");
+  d.check(sent_clears == 0, who + std::to_string(sent_clears) + " sample-credit clears, expected none");
+  d.expect(reg::ctx(ctx, reg::kEvent), reg::kEvtFault, who + "EVENT, FAULT without DRAIN_DONE");
+}
+
 void settle(Harness &h, long cycles) {
   for (long k = 0; k < cycles; k += 1000) {
     h.env.progress();
@@ -745,7 +757,8 @@ void test_rules_drops(Harness &h) {
 
 // ---------------------------------------------------------------------------
 // Descriptor reads in flight at a DRAIN are checked in ring order while
-// DRAINING, a context holds at most two descriptors whose QR job has not
+// DRAINING, and a bad one faults the context without the drain's clear, abort
+// or DRAIN_DONE. A context holds at most two descriptors whose QR job has not
 // started, and a RESET that meets a drain after its clear or abort and before
 // DISABLED makes a full reset.
 
@@ -803,11 +816,12 @@ void test_rules_drain(Harness &h) {
   std::string who = ctx_name(v) + " after P and the bad P+1 were checked while DRAINING: ";
   d.check(state == reg::kFaulted, who + "CTX_STATE " + std::to_string(state) + ", expected FAULTED by DESC_ERR");
   if (state == reg::kFaulted) {
-    h.dec.aborts_expected[v]--;
     d.expect(base + reg::kFault, reg::kFaultDesc, who + "FAULT");
     d.expect(base + reg::kRingCons, uint32_t(prod + 1), who + "RING_CONS");
     d.expect(base + reg::kCfgStatus, 0, who + "CFG_STATUS");
-    d.check((read_ctx(h, v, reg::kEvent) & reg::kEvtFault) != 0, who + "EVENT.FAULT clear");
+    h.env.run(200);
+    check_faulted_drain(h, d, v, aborts, clears, who);
+    h.dec.aborts_expected[v] -= 1 - int(h.dec.aborts[v] - aborts);
   } else if (state == reg::kDisabled) {
     wait_stop(h, v, aborts, clears, "the drain");
     h.info("drain: " + ctx_name(v) + " drain completed with EVENT " + hex(read_ctx(h, v, reg::kEvent)) + " and FAULT " +
@@ -821,8 +835,7 @@ void test_rules_drain(Harness &h) {
                                                      " channel block reads since the DRAIN");
   h.reset_ctx(v, false);
 
-  // The same in ring order, P good and then P+1 bad. The drain may send its
-  // clear and abort before the fault is raised, so one of each is allowed.
+  // The same in ring order, P good and then P+1 bad
   h.enable(v);
   held->assign({slot_addr(h, v, 0), slot_addr(h, v, 1)});
   raw = descriptor_bytes(blank_channel(h, v), 12);
@@ -831,6 +844,7 @@ void test_rules_drain(Harness &h) {
   h.est.post(v, blank_channel(h, v), 12, raw);
   h.env.wait_until([&] { return h.memory.outstanding(v) == 2; }, 5000, "both descriptor reads before the drain");
   aborts = h.dec.aborts[v];
+  clears = h.chan.clears(v);
   h.dec.aborts_expected[v]++;
   h.regs.write(base + reg::kCtxCmd, reg::kCmdDrain);
   release(slot_addr(h, v, 0));
@@ -853,11 +867,11 @@ void test_rules_drain(Harness &h) {
   }
   if (state != reg::kDisabled) {
     h.env.run(200);
-    if (h.dec.aborts[v] == aborts) h.dec.aborts_expected[v]--;
-    h.info("drain: " + ctx_name(v) + " in ring order sent " + std::to_string(h.dec.aborts[v] - aborts) +
-           " aborts before its reset");
+    check_faulted_drain(h, d, v, aborts, clears, who);
+    h.dec.aborts_expected[v] -= 1 - int(h.dec.aborts[v] - aborts);
     h.reset_ctx(v, false);
   } else {
+    wait_stop(h, v, aborts, clears, "the drain");
     h.est.restart(v);
   }
   h.regs.write(base + reg::kEvent, reg::kEvtAll);

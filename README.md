@@ -173,13 +173,6 @@ feature, with its reason.
   which a vector completes. Every run shows exactly one more, whatever the
   phase of the write against the vector slots, so that vector may be one the
   reset discards.
-- In its ring-order case `rules_drain` still allows one sample-credit clear
-  and one LLR abort before the `DESC_ERR`, as it did while the specification
-  left that order open. Its runs at seeds 1 to 3 on both builds sent none,
-  and a drain's flush while a descriptor is unchecked fires the assertion
-  `a_drain_flush_checked` in `jmd_jobq_ctx`, but the test itself would not
-  report one.
-
 - Fairness is read as 3 percentage points of the weight's share. With block
   lengths that are not multiples of 16 the worst window is 0.66 points off,
   which is 5.1% of the share, so the relative reading of 3% is missed.
