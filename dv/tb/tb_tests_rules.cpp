@@ -5,6 +5,7 @@
 #include <string>
 #include <vector>
 
+#include "tb_latency.h"
 #include "tb_reads.h"
 #include "tb_tests.h"
 
@@ -1203,6 +1204,176 @@ void test_rules_reset(Harness &h) {
   d.finish();
 }
 
+// ---------------------------------------------------------------------------
+// A block whose every vector is dropped for lack of credit has length 0 and
+// faults its context with LEN_ERR, but only once the groups ahead of it have
+// been issued and its channel is ready. Block A (64 vectors) spends the whole
+// reserve with SMP_CEIL 0, so that every vector of the next block B is
+// dropped. In the first round B's channel block read is held until A has
+// left, and in the second A's groups wait for egress space behind a sink
+// that withholds its credits, while B's channel is read. The other contexts
+// run throughout, every LLR checked.
+
+void test_rules_dropped_block(Harness &h) {
+  const int v = 1;
+  // A small LLR window from the start, so that the credits left over from
+  // round 1 cannot free a page of round 2's egress space
+  h.dec.window[v] = 8;
+  h.start();
+  Deviations d{h, {}};
+  const uint32_t base = reg::ctx(v, 0);
+  std::vector<int> others;
+  for (int c = 0; c < h.num_ctx; c++)
+    if (c != v) {
+      h.setup(c, setup_of(random_mode(h)));
+      others.push_back(c);
+    }
+  auto keep_busy = [&] {
+    for (int c : others)
+      if (h.chan.queued(c) < 100) h.send(c, h.env.uniform(20, 80), random_channel(h));
+  };
+
+  auto log = watch_reads(h);
+  long issued = 0;
+  latency_log().on_issue = [&](int c, bool) {
+    if (c == v) issued++;
+  };
+
+  // A stored with the last credit, then B dropped whole while no descriptor
+  // of the context is posted, so no page comes back in between
+  auto store_then_drop = [&](int len_b, const std::string &round) {
+    h.est.hold[v] = true;
+    h.send(v, 64, random_channel(h));
+    h.env.wait_until([&] { return h.chan.queued(v) == 0 && !h.chan.busy(); }, 20000, "block A, " + round);
+    h.env.run(50);
+    d.check(h.chan.credits(v) == 0, ctx_name(v) + " " + round + ": " + std::to_string(h.chan.credits(v)) +
+                                        " sample credits after block A, expected none");
+    const uint64_t channel_b = blank_channel(h, v);
+    h.est.post(v, channel_b, len_b);
+    const long beats = h.chan.beats_sent;
+    for (int i = 0; i < len_b; i++) {
+      SampleVector sv;
+      sv.ctx = v;
+      sv.block = -1;
+      sv.index = i;
+      sv.first = i == 0;
+      sv.last = i == len_b - 1;
+      for (uint32_t &f : sv.feeds) f = uint32_t(h.env.rng()());
+      h.chan.force(sv);
+    }
+    h.env.wait_until([&] { return h.chan.beats_sent >= beats + 2 * len_b && !h.chan.busy(); }, 20000,
+                     "block B, " + round);
+    h.env.run(50);
+    const std::string who = ctx_name(v) + " " + round + ", block B of " + std::to_string(len_b) + " dropped: ";
+    d.expect(base + reg::kStatDrop, uint32_t(len_b), who + "STAT_DROP");
+    d.expect(base + reg::kStatProto, 0, who + "STAT_PROTO");
+    return channel_b;
+  };
+
+  auto wait_fault = [&](long limit) {
+    const long from = h.env.cycle();
+    uint32_t state = reg::kRunning;
+    while (state == reg::kRunning && h.env.cycle() - from < limit) {
+      h.env.progress();
+      h.env.run(16);
+      state = state_of(h, v);
+    }
+    return state;
+  };
+
+  // Round 1: B's channel held until A has left
+  CtxSetup s = setup_of(random_mode(h));
+  s.smp_ceil = 0;
+  h.est.hold[v] = true;
+  h.setup(v, s);
+  h.env.wait_until([&] { return h.chan.credits(v) == 64; }, 5000, "the reserve");
+  keep_busy();
+  const int len_1 = h.env.uniform(1, 40);
+  const uint64_t channel_1 = store_then_drop(len_1, "round 1");
+  h.memory.held = [&](int, uint64_t addr) { return addr == channel_1; };
+  h.est.hold[v] = false;
+  h.env.wait_until([&] { return h.sb.blocks_done[v] >= 1; }, 100000, "block A, round 1");
+  h.env.wait_until([&] { return h.memory.outstanding(v) > 0; }, 20000, "the held channel read of block B");
+  keep_busy();
+  settle(h, 2000);
+  std::string who = ctx_name(v) + " round 1, block A done and B's channel read held: ";
+  d.expect(base + reg::kCtxState, reg::kRunning | (read_ctx(h, v, reg::kCtxState) & 0xF00), who + "CTX_STATE");
+  d.expect(base + reg::kFault, 0, who + "FAULT");
+  d.expect(base + reg::kStatVec, 64, who + "STAT_VEC");
+  h.memory.held = nullptr;
+  const long released_1 = h.env.cycle();
+  uint32_t state = wait_fault(20000);
+  who = ctx_name(v) + " round 1, after B's channel read was let go: ";
+  d.check(state == reg::kFaulted, who + "CTX_STATE " + std::to_string(state) + ", expected FAULTED by LEN_ERR");
+  h.info("dropped block: round 1, " + ctx_name(v) + " left RUNNING " + std::to_string(h.env.cycle() - released_1) +
+         " cycles after B's channel read was let go, in state " + std::to_string(state));
+  d.expect(base + reg::kFault, reg::kFaultLen, who + "FAULT");
+  d.check((read_ctx(h, v, reg::kEvent) & reg::kEvtFault) != 0, who + "EVENT.FAULT clear");
+  d.expect(base + reg::kStatVec, 64, who + "STAT_VEC");
+  d.expect(base + reg::kStatBlk, 1, who + "STAT_BLK");
+  d.expect(base + reg::kStatDrop, uint32_t(len_1), who + "STAT_DROP");
+  h.reset_ctx(v, false);
+  clear_stats(h, v);
+
+  // Round 2: A's groups wait for egress space while B's channel is read
+  const Mode heavy = make_mode(h.build.nr_max, std::min(8, h.build.nt_max), 2, 4);
+  const int reserve = min_reserve(heavy);
+  h.regs.write(base + reg::kEgrRsv, uint32_t(reserve));
+  h.expect_reg(base + reg::kEgrRsv, uint32_t(reserve), ctx_name(v) + " EGR_RSV, the minimum and no shared pages");
+  const long fit = vectors_that_fit(heavy, {64}, 16 * reserve);
+  h.dec.withhold[v] = true;
+  s = setup_of(heavy);
+  s.smp_ceil = 0;
+  h.est.hold[v] = true;
+  h.setup(v, s);
+  h.env.wait_until([&] { return h.chan.credits(v) == 64; }, 5000, "the reserve");
+  keep_busy();
+  const int len_2 = h.env.uniform(1, 40);
+  const long issued_before = issued;
+  const long beats_before = h.dec.beats[v];
+  const uint64_t channel_2 = store_then_drop(len_2, "round 2");
+  h.est.hold[v] = false;
+  h.env.wait_until([&] {
+    for (const ReadLog::Read &r : log->reads)
+      if (r.addr == channel_2 && r.last >= 0) return true;
+    return false;
+  }, 20000, "the channel read of block B");
+  keep_busy();
+  settle(h, 3000);
+  who = ctx_name(v) + " round 2, B's channel read and " + std::to_string(issued - issued_before) +
+        " of A's 64 vectors issued: ";
+  h.info("dropped block: round 2, " + std::to_string(issued - issued_before) + " of A's 64 vectors issued into " +
+         std::to_string(16 * reserve) + " egress words (" + std::to_string(fit) + " fit) with the sink withholding, " +
+         std::to_string(h.dec.beats[v] - beats_before) + " LLR beats left");
+  expect_stat(h, issued - issued_before < 64, ctx_name(v) + " round 2: A's groups held back by egress space");
+  d.expect(base + reg::kCtxState, reg::kRunning | (read_ctx(h, v, reg::kCtxState) & 0xF00), who + "CTX_STATE");
+  d.expect(base + reg::kFault, 0, who + "FAULT");
+  // Issue stops at once on a fault, so the LLRs of A's last groups may not all leave
+  h.sb.allow_drop(v);
+  h.dec.withhold[v] = false;
+  state = wait_fault(20000);
+  settle(h, 1000);
+  who = ctx_name(v) + " round 2, after the sink granted credits: ";
+  d.check(state == reg::kFaulted, who + "CTX_STATE " + std::to_string(state) + ", expected FAULTED by LEN_ERR");
+  d.check(issued - issued_before == 64, who + std::to_string(issued - issued_before) +
+                                            " of A's 64 vectors issued before the fault stopped the context");
+  d.expect(base + reg::kFault, reg::kFaultLen, who + "FAULT");
+  d.check((read_ctx(h, v, reg::kEvent) & reg::kEvtFault) != 0, who + "EVENT.FAULT clear");
+  d.expect(base + reg::kStatDrop, uint32_t(len_2), who + "STAT_DROP");
+  h.info("dropped block: round 2, " + std::to_string(h.dec.beats[v] - beats_before) + " LLR beats of block A left (" +
+         std::to_string(words_of(heavy, 64)) + " egress words for the whole block)");
+  h.reset_ctx(v, true);
+  latency_log().on_issue = nullptr;
+
+  clear_stats(h, v);
+  h.enable(v);
+  h.send(v, h.env.uniform(10, 40), random_channel(h));
+  std::vector<int> all = others;
+  all.push_back(v);
+  h.finish_clean(all);
+  d.finish();
+}
+
 const TestRegistration reg_regs("rules_regs", test_rules_regs);
 const TestRegistration reg_ceilings("rules_ceilings", test_rules_ceilings);
 const TestRegistration reg_commands("rules_commands", test_rules_commands);
@@ -1210,6 +1381,7 @@ const TestRegistration reg_credits("rules_credits", test_rules_credits);
 const TestRegistration reg_drops("rules_drops", test_rules_drops);
 const TestRegistration reg_drain("rules_drain", test_rules_drain);
 const TestRegistration reg_reset("rules_reset", test_rules_reset);
+const TestRegistration reg_dropped_block("rules_dropped_block", test_rules_dropped_block);
 
 }  // namespace
 }  // namespace tb
