@@ -4,6 +4,7 @@
 #include <cstdio>
 #include <memory>
 
+#include "tb_latency.h"
 #include "tb_tests.h"
 
 namespace tb {
@@ -324,6 +325,110 @@ void test_iso_committed(Harness &h) {
     h.env.fail("the committed context got less than 25% of the slots in a 16,384-cycle window");
 }
 
+// One context committed to 25% against flooding contexts whose sinks grant
+// LLR credits in bursts (withheld for 300 to 3,000 cycles, then granted for
+// 50 to 400). The flooding contexts hold only their minimum egress reserve
+// and a window of 8 beats, so their eligibility comes and goes with their
+// sinks. Slots are counted at issue, from the latency monitor. A window
+// counts when the committed context held at least 17 stored vectors in
+// every cycle of it and of the frame before it, which makes its head group
+// complete, since its own sink always grants. Its channel readiness cannot
+// be seen at the ports and is taken from the two descriptors it reads ahead.
+void test_iso_committed_bursty(Harness &h) {
+  h.start();
+  h.memory.latency_min = 10;
+  h.memory.latency_max = 40;
+  const Mode own = make_mode(8, std::min(8, h.build.nt_max), 0, 4);
+  const Mode flood = make_mode(8, std::min(8, h.build.nt_max), 2, 4);
+  std::vector<int> ctxs;
+  std::vector<int> floods;
+  for (int c = 0; c < h.num_ctx; c++) {
+    const Mode &m = c == 0 ? own : flood;
+    CtxSetup s = setup_of(m);
+    s.weight = c == 0 ? 1 : 16;
+    s.ring_log2 = 5;
+    s.axi_limit = 4;
+    h.dec.window[c] = c == 0 ? 4096 : 8;
+    if (c > 0) {
+      write_egr_rsv(h, c, min_reserve(m), 0);
+      floods.push_back(c);
+    }
+    h.setup(c, s);
+    ctxs.push_back(c);
+  }
+  h.regs.write(reg::ctx(0, reg::kRate), 64);
+  h.expect_reg(reg::ctx(0, reg::kRate), 64, "ctx=0 RATE");
+  auto toggle = toggle_withhold(h, floods);
+  for (int c : floods) toggle->on[c] = true;
+
+  // Issues of context 0, and the cycles in which it held fewer than 17 stored vectors
+  std::vector<long> issues;
+  std::vector<long> thin;
+  latency_log().on_issue = [&](int c, bool) {
+    if (c == 0) issues.push_back(h.env.cycle());
+  };
+  long withheld_cycles = 0;
+  h.env.every_cycle([&] {
+    if (h.chan.sent[0] - long(issues.size()) < 17) thin.push_back(h.env.cycle());
+    for (int c : floods) withheld_cycles += h.dec.withhold[c] ? 1 : 0;
+  });
+
+  // Context 0 takes about a third of the slots while most sinks withhold, so
+  // it gets enough work for eight windows and the others more than their share
+  const long total = h.num_ctx == 16 ? 24000 : 16000;
+  for (int c : ctxs) {
+    const long want = c == 0 ? total / 2 : (total * 3 / 4) / (h.num_ctx - 1) + 1500;
+    for (long sent = 0; sent < want;) {
+      const int len = long_length(h);
+      h.send(c, len, random_channel(h, 5, 20));
+      sent += len;
+    }
+  }
+
+  const long t0 = wait_first_blocks(h, {0}, 200000);
+  const long t1 = wait_first_dry(h, ctxs, 4000000);
+  const long withheld_share_cycles = withheld_cycles;
+  for (int c : floods) {
+    toggle->on[c] = false;
+    h.dec.withhold[c] = false;
+  }
+  h.finish_clean(ctxs);
+  latency_log().on_issue = nullptr;
+
+  auto count_in = [](const std::vector<long> &cycles, long from, long to) {
+    return long(std::lower_bound(cycles.begin(), cycles.end(), to) -
+                std::lower_bound(cycles.begin(), cycles.end(), from));
+  };
+  double worst = 1e9;
+  long worst_at = -1, counted = 0, skipped = 0;
+  for (long t = t0 + 4; t + kShareWindow <= t1; t += 16) {
+    if (count_in(thin, t - 4, t + kShareWindow) > 0) {
+      skipped++;
+      continue;
+    }
+    counted++;
+    const double share = double(count_in(issues, t, t + kShareWindow)) / double(kShareSlots);
+    if (share < worst) {
+      worst = share;
+      worst_at = t;
+    }
+  }
+  const double overall = double(count_in(issues, t0, t1)) / (double(t1 - t0) / 4.0);
+  std::printf("committed bursty: ctx 0 at 25%% committed and weight 1 against %d contexts of weight 16 whose sinks "
+              "grant in bursts (withholding %s of the time): worst window %s (slots at issue, %ld windows every 16 "
+              "cycles from cycle %ld, worst from %ld), %s over cycles %ld to %ld\n",
+              h.num_ctx - 1, pct(double(withheld_share_cycles) / double(floods.size() * t1)).c_str(),
+              pct(worst).c_str(), counted, t0, worst_at, pct(overall).c_str(), t0, t1);
+  if (skipped > 0)
+    std::printf("committed bursty: %ld windows not counted, ctx 0 held fewer than 17 stored vectors in %ld cycles "
+                "between cycles %ld and %ld\n",
+                skipped, count_in(thin, t0, t1), t0, t1);
+  expect_stat(h, counted >= 4 * kShareWindow / 16, "ctx 0 eligible throughout in at least four windows' worth of starts");
+  if (worst < 0.25)
+    h.env.fail("the committed context got less than 25% of the slots in a 16,384-cycle window in which it was "
+               "eligible throughout");
+}
+
 // A context of one-vector blocks, one QR job per vector, beside a committed context
 void test_iso_qr_share(Harness &h) {
   h.start();
@@ -602,6 +707,7 @@ TestRegistration r_mixed16("iso_mixed16", test_iso_mixed16);
 TestRegistration r_fairness("iso_fairness", test_iso_fairness);
 TestRegistration r_fairness_odd("iso_fairness_odd", test_iso_fairness_odd);
 TestRegistration r_committed("iso_committed", test_iso_committed);
+TestRegistration r_committed_bursty("iso_committed_bursty", test_iso_committed_bursty);
 TestRegistration r_qr_share("iso_qr_share", test_iso_qr_share);
 TestRegistration r_egress_align("iso_egress_align", test_iso_egress_align);
 TestRegistration r_short_last("iso_short_last", test_iso_short_last);

@@ -137,6 +137,7 @@ vector completions), the test says so in its output.
 | slot share, 8:4:2:2, every 16,384-cycle window, lengths multiples of 16 | 3 points | 0.02 points worst (0.0% of the share) | `test-top-iso_fairness` (`measure-isolation`) |
 | the same, lengths not multiples of 16 | 3 points | 0.66 points worst (5.1% of the share) | `test-top-iso_fairness_odd` (`measure-isolation`) |
 | committed 25% against 15 flooding contexts, every 16,384-cycle window | at least 25% | 25.24% worst window, 25.59% overall | `test-top-iso_committed` (`measure-isolation`) |
+| committed 25% against 15 flooding contexts whose sinks grant LLR credits in bursts, every 16,384-cycle window in which it was eligible throughout | at least 25% | 26.44% worst window (seeds 1 to 3, slots counted at issue) | `test-top-iso_committed_bursty` (`measure-isolation`) |
 | committed 25% beside a context of one-vector blocks (a QR job per vector) | at least 25% of slots and of QR time | 75.82% of slots in the worst window, 49.23% of QR time over the run | `test-top-iso_qr_share` (`measure-isolation`) |
 | every context committed, the sum of `2 R + 3` at its bound of 512, all backlogged, every 16,384-cycle window | at least `R`/256 each | 1.009 of `R` worst (context 0 at `R` = 116) | `test-top-iso_committed_all` |
 | wait for the next group after a 25% commitment is removed, 15 contexts of weight 16 flooding | 1,152 cycles (the specification's bound) | 552 cycles worst over 3 removals | `test-top-rate_removed` |
