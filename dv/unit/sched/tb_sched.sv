@@ -135,6 +135,9 @@ module tb_sched;
   int cfg_drain_max;
   int cfg_egr_cap[N];
   int cfg_egr_latency;
+  int cfg_withhold_kind;
+  int cfg_withhold_gap_min[N];
+  int cfg_withhold_gap_max[N];
   bit cfg_hide_stale;
   bit req_enable[N];
   bit req_reset[N];
@@ -181,6 +184,11 @@ module tb_sched;
   } release_t;
   release_t releases[$];
   int egr_hist[N][EGR_DELAY];
+  bit egr_withheld[N];
+  int drain_rate[N];
+  int drain_credit[N];
+  int withhold_left[N];
+  int withhold_wait[N];
 
   // Contexts
   ctx_state_e st[N];
@@ -219,6 +227,9 @@ module tb_sched;
   int frame_single[$];
   longint frame_next;
   bit [3:0] elig_hist[N];
+  int frame_why[$];
+  longint egress_short[N];
+  int why_acc;
   int missed;
   bit check_missed;
 
@@ -285,6 +296,14 @@ module tb_sched;
       grants[c] = 0;
       faults[c] = 0;
       qr_cycles[c] = 0;
+      egr_withheld[c] = 1'b0;
+      drain_rate[c] = 4;
+      drain_credit[c] = 0;
+      withhold_left[c] = 0;
+      withhold_wait[c] = 0;
+      if (cfg_withhold_gap_max[c] > 0) begin
+        withhold_wait[c] = int'(rand_range(cfg_withhold_gap_min[c], cfg_withhold_gap_max[c]));
+      end
       for (int k = 0; k < EGR_DELAY; k++) begin
         egr_hist[c][k] = cfg_egr_cap[c];
       end
@@ -297,10 +316,13 @@ module tb_sched;
     last_grant = -100;
     frame_log.delete();
     frame_single.delete();
+    frame_why.delete();
+    why_acc = 0;
     qr_log.delete();
     missed = 0;
     for (int c = 0; c < N; c++) begin
       elig_hist[c] = '0;
+      egress_short[c] = 0;
     end
   endtask
 
@@ -322,10 +344,21 @@ module tb_sched;
     end
   endtask
 
-  // Checks on what the DUT did in the cycle that just ended
-  // The model's view of whether a context could start a group this cycle,
-  // from the inputs the DUT sees now
-  function automatic bit eligible_now(int c);
+  // Why a context could not start a group this cycle, from the inputs the
+  // DUT sees now, or WHY_NONE when it could. With own_space set the egress
+  // check takes the context's own free words, without the DUT's allowance
+  // for another context's reservation in flight.
+  localparam int WHY_NONE = 0;
+  localparam int WHY_GROUP = 1;
+  localparam int WHY_STATE = 2;
+  localparam int WHY_BANK = 3;
+  localparam int WHY_LENGTH = 4;
+  localparam int WHY_EGRESS = 5;
+  localparam int WHY_COUNT = 6;
+  // Not a reason: the context's own space sufficed but the DUT's view did not
+  localparam int WHY_SEEN_SHORT = 7;
+
+  function automatic int ineligible_why(int c, bit own_space);
     bit valid;
     grp_desc_t head;
     int n;
@@ -333,17 +366,27 @@ module tb_sched;
     head_of(c, valid, head);
     n   = ing_blk[c];
     pos = ing_off[c];
-    if (!valid || (ctx_state[c] != CTX_RUNNING && ctx_state[c] != CTX_DRAINING)) begin
-      return 1'b0;
+    if (!valid) begin
+      return WHY_GROUP;
+    end
+    if (ctx_state[c] != CTX_RUNNING && ctx_state[c] != CTX_DRAINING) begin
+      return WHY_STATE;
     end
     if (bank_info[c][n%2].state != BANK_READY || bk_blk[c][n%2] != n) begin
-      return 1'b0;
+      return WHY_BANK;
     end
     if (pos + int'(head.len) > blk_desc_len[c][n]
         || (head.blk_last && pos + int'(head.len) != blk_desc_len[c][n])) begin
-      return 1'b0;
+      return WHY_LENGTH;
     end
-    return group_words(int'(head.len), blk_mode[c][n]) <= avail_seen(c);
+    if (group_words(int'(head.len), blk_mode[c][n]) > (own_space ? avail_own(c) : avail_seen(c))) begin
+      return WHY_EGRESS;
+    end
+    return WHY_NONE;
+  endfunction
+
+  function automatic bit eligible_now(int c);
+    return ineligible_why(c, 1'b0) == WHY_NONE;
   endfunction
 
   // Egress space as the DUT judges it. Its reservation shows in egr_avail
@@ -356,6 +399,12 @@ module tb_sched;
     if (rsv_late) begin
       late = (c == rsv_late_ctx) ? rsv_late_words : 16 * ((rsv_late_words + 15) / 16);
     end
+    return int'(egr_avail[c]) > late ? int'(egr_avail[c]) - late : 0;
+  endfunction
+
+  function automatic int avail_own(int c);
+    int late;
+    late = rsv_late && c == rsv_late_ctx ? rsv_late_words : 0;
     return int'(egr_avail[c]) > late ? int'(egr_avail[c]) - late : 0;
   endfunction
 
@@ -383,6 +432,9 @@ module tb_sched;
     any_eligible = 1'b0;
     for (int c = 0; c < N; c++) begin
       elig_hist[c] = {elig_hist[c][2:0], eligible_now(c)};
+      if (ineligible_why(c, 1'b1) == WHY_EGRESS) begin
+        egress_short[c]++;
+      end
       if (elig_hist[c][3:1] == 3'b111) begin
         any_eligible = 1'b1;
       end
@@ -542,11 +594,29 @@ module tb_sched;
       issues[c]++;
     end
 
-    // Frame log, one entry per frame from the first issue on
+    // Frame log, one entry per frame from the first issue on. frame_why
+    // holds a bit per reason for each of contexts 0 to 3 that was not
+    // eligible in some cycle of the frame, a byte per context.
     if (phase_ref >= 0 && cycle == frame_next) begin
+      if (frame_log.size() > 0) begin
+        frame_why.push_back(why_acc);
+      end
+      why_acc = 0;
       frame_log.push_back(rd_valid ? int'(rd_tag.ctx) : -1);
       frame_single.push_back(int'(rd_valid && rd_tag.grp_first && rd_tag.grp_last));
       frame_next += FRAME_CYCLES;
+    end
+    if (phase_ref >= 0) begin
+      for (int c = 0; c < 4 && c < N; c++) begin
+        int why;
+        why = ineligible_why(c, 1'b1);
+        if (why == WHY_NONE && ineligible_why(c, 1'b0) == WHY_EGRESS) begin
+          why = WHY_SEEN_SHORT;
+        end
+        if (why != WHY_NONE) begin
+          why_acc |= 1 << (8 * c + why);
+        end
+      end
     end
 
     // QR grant
@@ -714,11 +784,21 @@ module tb_sched;
       end
     end
 
-    // Egress releases, and the space the DUT sees two cycles later
-    for (int i = releases.size() - 1; i >= 0; i--) begin
-      if (releases[i].due <= cycle) begin
-        egr_used[releases[i].ctx] -= releases[i].words;
+    // Egress releases in order per context, and the space the DUT sees two
+    // cycles later
+    withhold_step();
+    for (int i = 0; i < releases.size(); i++) begin
+      int c;
+      c = releases[i].ctx;
+      if (releases[i].due <= cycle && !egr_withheld[c] && drain_credit[c] >= 256 * releases[i].words
+          ) begin
+        drain_credit[c] -= 256 * releases[i].words;
+        egr_used[c] -= releases[i].words;
         releases.delete(i);
+        i--;
+      end else if (cfg_withhold_kind == 2) begin
+        // Words leave in order, so a release held back holds the later ones
+        egr_withheld[c] = 1'b1;
       end
     end
     for (int c = 0; c < N; c++) begin
@@ -726,6 +806,56 @@ module tb_sched;
         egr_hist[c][k] = egr_hist[c][k-1];
       end
       egr_hist[c][0] = cfg_egr_cap[c] - egr_used[c];
+    end
+  endtask
+
+  // Decoders that keep egress words from being read out, so that a
+  // context's space comes back late. Kind 1 withholds every release of the
+  // context for 300 to 6,000 cycles after a random gap. Kind 2 reads the
+  // context's words out at a rate that moves by a random walk between 0 and
+  // 1/32 word per cycle, in steps of 1/256 word. A gap range of 0 to 0
+  // leaves the context's releases as they fall due.
+  task automatic withhold_step();
+    for (int c = 0; c < N; c++) begin
+      egr_withheld[c] = 1'b0;
+      if (cfg_withhold_kind != 2 || cfg_withhold_gap_max[c] == 0) begin
+        drain_credit[c] = 256 * 1024;
+      end
+      if (cfg_withhold_kind == 0 || cfg_withhold_gap_max[c] == 0) begin
+        continue;
+      end
+
+      // Bursts
+      if (cfg_withhold_kind == 1) begin
+        if (withhold_left[c] > 0) begin
+          withhold_left[c]--;
+          if (withhold_left[c] == 0) begin
+            withhold_wait[c] = int'(rand_range(cfg_withhold_gap_min[c], cfg_withhold_gap_max[c]));
+          end
+        end else if (withhold_wait[c] > 0) begin
+          withhold_wait[c]--;
+        end else begin
+          withhold_left[c] = int'(rand_range(300, 6000));
+        end
+        egr_withheld[c] = withhold_left[c] > 0;
+        continue;
+      end
+
+      // Random walk of the read-out rate
+      if (rand_below(16) == 0) begin
+        drain_rate[c] += rand_below(2) == 1 ? 1 : -1;
+        if (drain_rate[c] < 0) begin
+          drain_rate[c] = 1;
+        end
+        if (drain_rate[c] > 8) begin
+          drain_rate[c] = 7;
+        end
+      end
+      // An idle decoder saves up at most 32 words of read-out
+      drain_credit[c] += drain_rate[c];
+      if (drain_credit[c] > 32 * 256) begin
+        drain_credit[c] = 32 * 256;
+      end
     end
   endtask
 
@@ -845,6 +975,8 @@ module tb_sched;
       weight[c] = 5'd1;
       rate[c] = 8'd0;
       ceil_share[c] = 8'd0;
+      cfg_withhold_gap_min[c] = 0;
+      cfg_withhold_gap_max[c] = 0;
       req_enable[c] = 1'b0;
       req_reset[c] = 1'b0;
       req_drain[c] = 1'b0;
@@ -861,6 +993,7 @@ module tb_sched;
     cfg_drain_min = 300;
     cfg_drain_max = 450;
     cfg_egr_latency = 400;
+    cfg_withhold_kind = 0;
     cfg_hide_stale = 1'b1;
     check_missed = 1'b1;
   endtask
@@ -1172,6 +1305,146 @@ module tb_sched;
       error($sformatf("committed context got %5.2f%% in its worst window", 100.0 * min_share[0]));
     end
     end_test("commit");
+  endtask
+
+  // Committed contexts among flooding ones whose decoders hold back the
+  // read-out of egress words (kind 1 in bursts with short gaps, kind 2 at a
+  // rate that walks). A flooding context holds 3 pages, the least a group of
+  // Nt 8 64QAM needs, and a committed one the pages given. The suite gives
+  // 11, or 32 when one context is committed, because it then takes most of
+  // the slots that the flooding contexts leave and would run short of space. Under kind 1 the committed
+  // contexts are held back too, about every 60,000 cycles, so that some
+  // windows do not count. A window counts for a committed context when it was
+  // eligible in every cycle of the window and of the frame before it.
+  task automatic test_commit_withheld(int kind, int committed, int committed_pages,
+                                      output real min_window, output int counted);
+    string names[WHY_COUNT] = '{"", "no buffered group", "not running", "channel not ready",
+                                "length", "egress space short"};
+    begin_test($sformatf(
+               "%0d of %0d flooding contexts committed to 25%%, egress space withheld %0s",
+               committed,
+               N,
+               kind == 1 ? "in bursts" : "by a random walk"
+               ));
+    setup_defaults();
+    cfg_withhold_kind = kind;
+    for (int c = 0; c < N; c++) begin
+      define_blocks(c, MAX_BLOCKS, 1, 0, 1'b0);
+      if (c < committed) begin
+        rate[c] = 8'd64;
+        cfg_egr_cap[c] = committed_pages * 16;
+        if (kind == 1) begin
+          cfg_withhold_gap_min[c] = 30000;
+          cfg_withhold_gap_max[c] = 90000;
+        end
+      end else begin
+        cfg_egr_cap[c] = 3 * 16;
+        cfg_withhold_gap_min[c] = 50;
+        cfg_withhold_gap_max[c] = 400;
+      end
+    end
+    global_reset();
+    for (int c = 0; c < N; c++) begin
+      enable(c);
+    end
+    run_cycles(14 * WINDOW_CYCLES);
+
+    begin
+      longint short_cycles;
+      short_cycles = 0;
+      for (int c = committed; c < N; c++) begin
+        short_cycles += egress_short[c];
+      end
+      $display("   flooding contexts short of egress space in %5.2f%% of their cycles",
+               100.0 * real'(short_cycles) / real'((N - committed) * int'(cycle)));
+    end
+    min_window = 1.0;
+    counted = 0;
+    for (int c = 0; c < committed; c++) begin
+      int first;
+      int slots[$];
+      int bad[$];
+      int seen_short[$];
+      int why_frames[WHY_COUNT];
+      int skipped;
+      int own;
+      int worst_start;
+      real worst;
+      string reasons;
+      first = -1;
+      for (int f = 0; f < frame_log.size() && first < 0; f++) begin
+        if (frame_log[f] == c) begin
+          first = f;
+        end
+      end
+      slots.push_back(0);
+      bad.push_back(0);
+      seen_short.push_back(0);
+      for (int w = 0; w < WHY_COUNT; w++) begin
+        why_frames[w] = 0;
+      end
+      for (int f = 0; f < frame_why.size(); f++) begin
+        int why;
+        why = (frame_why[f] >> (8 * c)) & 255;
+        slots.push_back(slots[f] + int'(frame_log[f] == c));
+        bad.push_back(bad[f] + int'(why[WHY_SEEN_SHORT-1:0] != 0));
+        seen_short.push_back(seen_short[f] + int'(why[WHY_SEEN_SHORT]));
+        for (int w = 1; w < WHY_COUNT; w++) begin
+          if (f >= first && why[w]) begin
+            why_frames[w]++;
+          end
+        end
+      end
+      own = 0;
+      skipped = 0;
+      worst = 1.0;
+      worst_start = -1;
+      for (int s = first + 1; s + WINDOW_FRAMES <= frame_why.size(); s++) begin
+        real share;
+        if (bad[s+WINDOW_FRAMES] != bad[s-1]) begin
+          skipped++;
+          continue;
+        end
+        own++;
+        share = real'(slots[s+WINDOW_FRAMES] - slots[s]) / real'(WINDOW_FRAMES);
+        if (share < worst) begin
+          worst = share;
+          worst_start = s;
+        end
+      end
+      reasons = "";
+      for (int w = 1; w < WHY_COUNT; w++) begin
+        if (why_frames[w] > 0) begin
+          reasons = {reasons, $sformatf(", %0s in %0d", names[w], why_frames[w])};
+        end
+      end
+      $display("   context %0d: %0d windows counted, worst %5.2f%% from frame %0d", c, own,
+               100.0 * worst, worst_start);
+      if (worst_start >= 0 && worst < 0.25) begin
+        $display("   context %0d: %0d of %0d slots in the worst window, %0d frames of it short of egress space in the DUT's view only",
+                 c, slots[worst_start+WINDOW_FRAMES] - slots[worst_start], WINDOW_FRAMES,
+                 seen_short[worst_start+WINDOW_FRAMES] - seen_short[worst_start-1]);
+      end
+      if (skipped > 0) begin
+        $display("   context %0d: %0d windows not counted, %0d of %0d frames not eligible%0s", c,
+                 skipped, bad[frame_why.size()] - bad[first], frame_why.size() - first, reasons);
+      end
+      if (own > 0 && worst < 0.25) begin
+        error($sformatf(
+              "context %0d got %5.2f%% in a window in which it was eligible throughout",
+              c,
+              100.0 * worst
+              ));
+      end
+      if (own < 4 * WINDOW_FRAMES) begin
+        error($sformatf("context %0d was eligible throughout in only %0d windows", c, own));
+      end
+      if (worst < min_window) begin
+        min_window = worst;
+      end
+      counted += own;
+    end
+    end_test("commit withheld");
   endtask
 
   // Every context committed, with the committed-rate sum at its bound.
@@ -1600,6 +1873,8 @@ module tb_sched;
   real qr_commit_share;
   real commit_all_short;
   int rate_removed_wait;
+  real withheld_min[2][2];
+  int withheld_count[2][2];
   string only;
 
   initial begin
@@ -1619,12 +1894,24 @@ module tb_sched;
         test_rate_removed(rate_removed_wait);
       end else if (only == "egress") begin
         test_egress();
+      end else if (only == "commit_shortfall") begin
+        // Bursts with 11 pages for the single committed context too. At
+        // seed 4 the second run leaves context 1 one slot short of 25% in a
+        // window in which it was eligible throughout.
+        test_commit_withheld(1, 1, 11, withheld_min[0][0], withheld_count[0][0]);
+        test_commit_withheld(1, 3, 11, withheld_min[0][1], withheld_count[0][1]);
+      end else if (only == "commit_withheld") begin
+        for (int kind = 1; kind <= 2; kind++) begin
+          test_commit_withheld(kind, 1, 32, withheld_min[kind-1][0], withheld_count[kind-1][0]);
+          test_commit_withheld(kind, 3, 11, withheld_min[kind-1][1], withheld_count[kind-1][1]);
+        end
       end else begin
         error($sformatf("no test %s", only));
       end
       if (errors != 0) begin
         $fatal(1, "FAIL: %0d errors", errors);
       end
+      $display("PASS");
       $finish;
     end
     test_bubble_contexts();
@@ -1642,6 +1929,10 @@ module tb_sched;
     test_ceiling();
     test_qr_share(qr_pp);
     test_qr_commit(qr_commit_min, qr_commit_share);
+    for (int kind = 1; kind <= 2; kind++) begin
+      test_commit_withheld(kind, 1, 32, withheld_min[kind-1][0], withheld_count[kind-1][0]);
+      test_commit_withheld(kind, 3, 11, withheld_min[kind-1][1], withheld_count[kind-1][1]);
+    end
     $display(
         "fairness worst deviation: %4.2f / %4.2f percentage points, %4.1f%% / %4.1f%% of the share",
         fair_pp[0], fair_pp[1], 100.0 * fair_rel[0], 100.0 * fair_rel[1]);
@@ -1650,6 +1941,12 @@ module tb_sched;
     $display(
         "committed share with two others committed: %5.2f%% overall, %5.2f%% in the worst window",
         100.0 * commit_share[1], 100.0 * commit_min[1]);
+    for (int kind = 1; kind <= 2; kind++) begin
+      $display(
+          "committed share, egress space withheld %0s: %5.2f%% (one committed) and %5.2f%% (three) in the worst window counted",
+          kind == 1 ? "in bursts" : "by a random walk", 100.0 * withheld_min[kind-1][0],
+          100.0 * withheld_min[kind-1][1]);
+    end
     $display(
         "every context committed, rate sum at its bound: worst window %5.2f points %s the committed share",
         100.0 * (commit_all_short < 0.0 ? -commit_all_short : commit_all_short),

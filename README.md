@@ -158,7 +158,10 @@ vector completions), the test says so in its output.
 
 The scheduler's own testbench gives the same targets with behavioural
 neighbours (`test-sched`): 25.22% worst window for one committed context,
-0.00 and 0.93 points for 8:4:2:2.
+0.00 and 0.93 points for 8:4:2:2. When the decoders hold back the read-out of
+egress words, in bursts or at a rate that walks, the worst window in which a
+committed context was eligible throughout is 25.05% (three contexts
+committed, seeds 1 to 3), except for the case below (`test-sched-shortfall`).
 
 The synthesis, layout, whole-netlist timing and gate-level runs are
 described in Implementation (`doc/implementation.rst`), with their tables by
@@ -203,11 +206,25 @@ feature, with its reason.
   misses hold by 13.4 ps at BC into its macros, and `jmd_egress_store` stops
   in global routing with an overflow of 361 after three floorplans (see
   Layout in Implementation).
-- The scheduler's testbench (`test-sched`), run with a decoder stimulus
-  drawn differently from the suite's, gave 24.83% in the worst 16,384-cycle
-  window for one of three contexts committed to 25% among 16 flooding ones.
-  The suite's seeds do not reach that case, so the committed share can fall
-  short of its target in a window although no test in the suite shows it.
+- `test-sched-shortfall` fails and is listed in `KNOWN_FAIL`. With the
+  egress read-out of every context held back in bursts and 11 pages for each
+  committed context, seed 4 leaves context 1, one of three committed to 25%,
+  with 1,023 of 4,096 slots (24.98%) in a 16,384-cycle window in which it was
+  eligible throughout. Its committed bucket was at -9.7 tokens when the
+  window began, just after a 16-vector group taken with 2.2 tokens, and at
+  +15.3 when it ended, after a 6-vector group at a block end and a wait
+  behind one group of each other committed context, which were owed more.
+  The fill of `(R + 1.5)/256` leaves a window 24 slots of margin and this
+  swing takes 25, so the margin covers the wait behind one group but not a
+  turn of the other committed contexts. No bucket was clamped and no slot
+  went unused, and `jmd_sched` and `jmd_sched_share` do what the
+  specification says, so the RTL was not changed. A fix needs a larger
+  margin or another order of committed picks, which changes the
+  specification. The first run of the same target fails too, because its
+  single committed context runs short of its own egress space and no window
+  counts. The 24.83% seen earlier with another decoder stimulus was not
+  reproduced. `test-sched` at seeds 1 to 3, and its four withheld runs alone
+  at seeds 4 to 8, stay at 25.05% or more.
 - Parts synthesized alone add up to about 3% more cells than the reduced
   build (833,433 with every level stage against 811,413 on 740bb2c),
   because no logic is shared or removed across a part's ports.
