@@ -356,11 +356,10 @@ cell counts here are those of the placed design.
 +--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
 | ``jmd_jobq``                   | 14,768 | 42.3%       | +1354.1 / +40.1 ps | +1833.2 / +15.4 ps | 0   | 0        | 950f159 | ``pnr-jmd_jobq``            |
 +--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
-| ``jmd_chst_qh_store`` (fails)  | 4,629  | 41.5%       | +1698.7 / +27.1 ps | +1985.6 / -13.4 ps | 0   | 0        | 4287d4e | ``pnr-jmd_chst_qh_store``   |
+| ``jmd_chst_qh_store``          | 4,879  | 41.3%       | +1000.1 / +30.2 ps | +1098.5 / +24.2 ps | 0   | 0        | 915ab42 | ``pnr-jmd_chst_qh_store``   |
 +--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
 
-Every run but ``jmd_chst_qh_store`` passes, and ``jmd_egress_store`` has no
-layout (see below). The flow runs with its stock runtime settings. The
+Every run passes, and ``jmd_egress_store`` has no layout yet (see below). The flow runs with its stock runtime settings. The
 parts from 740bb2c were laid out on that commit, whose RTL and flow files
 are those of this tree for those parts. The rows of ``jmd_lvl_enumerate``,
 ``jmd_lvl_metric``, ``jmd_chst_qh_store``, ``jmd_jobq`` and ``jmd_ingress``
@@ -385,16 +384,17 @@ which was stopped by mistake. The level stage parts are laid out at stage
 parameter, and stage 7 is their widest instance, so stages 0 to 6 stand on
 these layouts and are not laid out.
 
-``jmd_chst_qh_store`` misses hold by 13.4 ps at BC, and passes at WC. The
-part now registers the write address and data of its ``fakeram7_64x256``
-macros, so the failing paths run from a flip-flop straight into a macro
-data pin. The flip-flop's clock arrives 22 ps before the macro's, and the
-macro asks 50 ps of hold against a clock to output of 52 ps at BC. Hold
-repair inserted 66 buffers after clock tree synthesis and 252 after global
-routing, and detailed routing then left these paths short. Earlier runs,
-with the write data coming from the ports, missed by 3.3 ps at WC and
-14.4 ps at BC with the stock settings, and stopped in clock tree synthesis
-at the resizer's buffer limit with a 20 ps hold margin.
+``jmd_chst_qh_store`` passes with its write data copied on the falling
+edge. Its ``fakeram7_64x256`` macros ask 50 ps of hold, and their clock
+pins sit about 22 ps behind the flip-flops in the clock tree, so a
+flip-flop on the rising edge that drives a macro data pin directly misses
+hold at BC (13.4 ps short with a write register on the rising edge, 14.4 ps
+with the data straight from the ports). Hold repair for hundreds of such
+bits reached the resizer's buffer limit with a 20 ps margin. The copy on the
+falling edge launches half a period away from the macro's edge, so these
+paths now hold by more than a nanosecond and the part's worst hold path is
+an input port at +24.2 ps. The setup side of the copy is half a period,
+which leaves +1000.1 ps at WC.
 
 ``jmd_jobq`` passes with a hold repair margin of 20 ps, set for this part
 alone in ``syn/config.mk``. With the stock margin it missed hold by 5.8 ps
