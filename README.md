@@ -137,6 +137,7 @@ vector completions), the test says so in its output.
 | slot share, 8:4:2:2, every 16,384-cycle window, lengths multiples of 16 | 3 points | 0.02 points worst (0.0% of the share) | `test-top-iso_fairness` (`measure-isolation`) |
 | the same, lengths not multiples of 16 | 3 points | 0.66 points worst (5.1% of the share) | `test-top-iso_fairness_odd` (`measure-isolation`) |
 | committed 25% against 15 flooding contexts, every 16,384-cycle window | at least 25% | 25.24% worst window, 25.59% overall | `test-top-iso_committed` (`measure-isolation`) |
+| committed 25% against 15 flooding contexts whose sinks grant LLR credits in bursts, every 16,384-cycle window in which it was eligible throughout | at least 25% | 26.44% worst window (seeds 1 to 3, slots counted at issue) | `test-top-iso_committed_bursty` (`measure-isolation`) |
 | committed 25% beside a context of one-vector blocks (a QR job per vector) | at least 25% of slots and of QR time | 75.82% of slots in the worst window, 49.23% of QR time over the run | `test-top-iso_qr_share` (`measure-isolation`) |
 | every context committed, the sum of `2 R + 3` at its bound of 512, all backlogged, every 16,384-cycle window | at least `R`/256 each | 1.009 of `R` worst (context 0 at `R` = 116) | `test-top-iso_committed_all` |
 | wait for the next group after a 25% commitment is removed, 15 contexts of weight 16 flooding | 1,152 cycles (the specification's bound) | 552 cycles worst over 3 removals | `test-top-rate_removed` |
@@ -157,7 +158,10 @@ vector completions), the test says so in its output.
 
 The scheduler's own testbench gives the same targets with behavioural
 neighbours (`test-sched`): 25.22% worst window for one committed context,
-0.00 and 0.93 points for 8:4:2:2.
+0.00 and 0.93 points for 8:4:2:2. When the decoders hold back the read-out of
+egress words, in bursts or at a rate that walks, the worst window in which a
+committed context was eligible throughout is 25.05% (three contexts
+committed, seeds 1 to 3), except for the case below (`test-sched-shortfall`).
 
 The synthesis, layout, whole-netlist timing and gate-level runs are
 described in Implementation (`doc/implementation.rst`), with their tables by
@@ -173,13 +177,6 @@ feature, with its reason.
   which a vector completes. Every run shows exactly one more, whatever the
   phase of the write against the vector slots, so that vector may be one the
   reset discards.
-- In its ring-order case `rules_drain` still allows one sample-credit clear
-  and one LLR abort before the `DESC_ERR`, as it did while the specification
-  left that order open. Its runs at seeds 1 to 3 on both builds sent none,
-  and a drain's flush while a descriptor is unchecked fires the assertion
-  `a_drain_flush_checked` in `jmd_jobq_ctx`, but the test itself would not
-  report one.
-
 - Fairness is read as 3 percentage points of the weight's share. With block
   lengths that are not multiples of 16 the worst window is 0.66 points off,
   which is 5.1% of the share, so the relative reading of 3% is missed.
@@ -209,11 +206,25 @@ feature, with its reason.
   misses hold by 13.4 ps at BC into its macros, and `jmd_egress_store` stops
   in global routing with an overflow of 361 after three floorplans (see
   Layout in Implementation).
-- The scheduler's testbench (`test-sched`), run with a decoder stimulus
-  drawn differently from the suite's, gave 24.83% in the worst 16,384-cycle
-  window for one of three contexts committed to 25% among 16 flooding ones.
-  The suite's seeds do not reach that case, so the committed share can fall
-  short of its target in a window although no test in the suite shows it.
+- `test-sched-shortfall` fails and is listed in `KNOWN_FAIL`. With the
+  egress read-out of every context held back in bursts and 11 pages for each
+  committed context, seed 4 leaves context 1, one of three committed to 25%,
+  with 1,023 of 4,096 slots (24.98%) in a 16,384-cycle window in which it was
+  eligible throughout. Its committed bucket was at -9.7 tokens when the
+  window began, just after a 16-vector group taken with 2.2 tokens, and at
+  +15.3 when it ended, after a 6-vector group at a block end and a wait
+  behind one group of each other committed context, which were owed more.
+  The fill of `(R + 1.5)/256` leaves a window 24 slots of margin and this
+  swing takes 25, so the margin covers the wait behind one group but not a
+  turn of the other committed contexts. No bucket was clamped and no slot
+  went unused, and `jmd_sched` and `jmd_sched_share` do what the
+  specification says, so the RTL was not changed. A fix needs a larger
+  margin or another order of committed picks, which changes the
+  specification. The first run of the same target fails too, because its
+  single committed context runs short of its own egress space and no window
+  counts. The 24.83% seen earlier with another decoder stimulus was not
+  reproduced. `test-sched` at seeds 1 to 3, and its four withheld runs alone
+  at seeds 4 to 8, stay at 25.05% or more.
 - Parts synthesized alone add up to about 3% more cells than the reduced
   build (833,433 with every level stage against 811,413 on 740bb2c),
   because no logic is shared or removed across a part's ports.
