@@ -11,6 +11,7 @@ AprioriSource::AprioriSource(Env &env, int num_ctx)
     : hold(num_ctx, false),
       budget(num_ctx, -1),
       overrun(num_ctx, false),
+      ends_ahead(num_ctx, 4),
       credit_limit(num_ctx, 1 << 30),
       stored(num_ctx, 0),
       dropped(num_ctx, 0),
@@ -23,6 +24,7 @@ AprioriSource::AprioriSource(Env &env, int num_ctx)
       credits_(num_ctx, 0),
       enabled_(num_ctx, false),
       clears_(num_ctx, 0),
+      ends_(num_ctx, 0),
       last_beat_(num_ctx, -1000),
       last_frame_(num_ctx, -1) {}
 
@@ -90,13 +92,14 @@ bool AprioriSource::pick(Beat &beat) {
     if (credits_[c] <= 0 && !overrun[c]) continue;
     if (env_.cycle() - last_beat_[c] < spacing) continue;
     if (frame_beats > 0 && last_frame_[c] == frame) continue;
+    const Pending &b = queue_[c].front();
+    if (b.next == b.beats() - 1 && ends_[c] >= ends_ahead[c]) continue;
     rr_ = (c + 1) % num_ctx_;
     if (frame_beats > 0) {
       allowance_ -= 1.0;
       last_frame_[c] = frame;
     }
 
-    const Pending &b = queue_[c].front();
     const int at = 16 * b.next;
     const int count = std::min<int>(16, int(b.llrs.size()) - at);
     beat.ctx = c;
@@ -135,6 +138,7 @@ void AprioriSource::sample(const Ports &p) {
       credits_[c] = 0;
       enabled_[c] = false;
       since_clear[c] = 0;
+      ends_[c] = 0;
       end_open(c);
     }
   }
@@ -150,6 +154,7 @@ void AprioriSource::sample(const Ports &p) {
       credits_[b.ctx]--;
       stored[b.ctx]++;
       since_clear[b.ctx]++;
+      if (b.last) ends_[b.ctx]++;
     } else {
       dropped[b.ctx]++;
       uncredited = b.ctx;
@@ -175,6 +180,7 @@ void AprioriSource::sample(const Ports &p) {
       credits_[c] = 0;
       enabled_[c] = false;
       since_clear[c] = 0;
+      ends_[c] = 0;
       clears_[c]++;
       end_open(c);
     } else {

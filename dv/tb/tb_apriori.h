@@ -1,5 +1,6 @@
 // A priori LLR source: the decoders' a priori stream with per-context credits
 #pragma once
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <deque>
@@ -23,6 +24,8 @@ class AprioriSource : public Agent {
   void expect_credits(int ctx) { enabled_[ctx] = true; }
   // Sends one beat of junk at the next opportunity, with or without credit
   void force_beat(int ctx, bool last, uint32_t keep = 0xFFFF);
+  // A flagged block of the context has left, so its a priori block end is gone
+  void release(int ctx) { ends_[ctx] = std::max(0, ends_[ctx] - 1); }
 
   size_t queued(int ctx) const { return queue_[ctx].size(); }
   size_t queued() const;
@@ -49,6 +52,9 @@ class AprioriSource : public Agent {
   std::vector<long> budget;
   // The context sends whether or not it holds credit
   std::vector<bool> overrun;
+  // Block ends a context may hold: a TLAST beat waits while that many blocks
+  // have ended and their flagged blocks have not left
+  std::vector<int> ends_ahead;
   // Largest unspent credit a context may hold (a priori space it can own)
   std::vector<int> credit_limit;
 
@@ -94,6 +100,7 @@ class AprioriSource : public Agent {
   std::vector<int> credits_;
   std::vector<bool> enabled_;
   std::vector<long> clears_;
+  std::vector<int> ends_;
   std::vector<long> last_beat_;
   std::vector<long> last_frame_;
   long frame_ = -1;

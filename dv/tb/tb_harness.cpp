@@ -65,6 +65,7 @@ Harness::Harness(Device &device, const std::string &test, uint64_t seed, const j
   env.add(&regs);
   env.every_cycle([this] { est.tick(); });
   memory.set_checker(&est);
+  sb.on_flagged_done = [this](int c) { apr.release(c); };
   env.watchdog(20000, [this] { return sb.pending() > 0 || chan.queued() > 0 || apr.queued() > 0; });
   env.describe = [this] { return describe(); };
   for (int c = 0; c < num_ctx; c++) {

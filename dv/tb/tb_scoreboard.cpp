@@ -78,6 +78,7 @@ void Scoreboard::beat(const Ports &p) {
     blocks_done[c]++;
     vectors_done[c] += b.len;
     if (on_block_done) on_block_done(b, env_.cycle());
+    if (b.apri && on_flagged_done) on_flagged_done(c);
     queue_[c].pop_front();
   }
 }

@@ -50,6 +50,8 @@ class Scoreboard {
   std::vector<long> beats;
   std::vector<long> aborted;
   std::function<void(const ExpectedBlock &, long cycle)> on_block_done;
+  // The last LLR of a flagged block left
+  std::function<void(int ctx)> on_flagged_done;
 
  private:
   Env &env_;
