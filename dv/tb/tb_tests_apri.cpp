@@ -35,6 +35,11 @@ void expect_apr_pool_free(Harness &h, const std::string &when) {
                std::to_string(h.apr_shared_pages()) + ")");
 }
 
+void commit_mode(Harness &h, int ctx, const Mode &m) {
+  if (const uint32_t evt = h.commit(ctx, m))
+    h.env.fail(ctx_name(ctx) + ": valid commit of " + mode_text(m) + " rejected, EVENT " + hex(evt));
+}
+
 std::string rate_text(long cycles, long vectors) {
   char text[64];
   std::snprintf(text, sizeof text, "%.3f", vectors ? double(cycles) / double(vectors) : 0.0);
@@ -75,8 +80,7 @@ void test_apri_modes(Harness &h) {
         ctxs.push_back(c);
       } else {
         wait_pending_clear(h, c);
-        if (const uint32_t evt = h.commit(c, m))
-          h.env.fail(ctx_name(c) + ": valid commit rejected, EVENT " + hex(evt));
+        commit_mode(h, c, m);
       }
       const int blocks = h.env.uniform(2, 3);
       for (int k = 0; k < blocks; k++) h.send(c, h.env.uniform(1, 40), random_channel(h), kind_of(int(i) + k));
@@ -111,7 +115,7 @@ void test_apri_zero(Harness &h) {
     } else {
       h.wait_done(200000);
       wait_pending_clear(h, c);
-      if (h.commit(c, modes[i])) h.env.fail(ctx_name(c) + ": valid commit rejected");
+      commit_mode(h, c, modes[i]);
     }
     h.info("zero: context " + std::to_string(c) + ": " + mode_text(modes[i]));
     for (int k = 0; k < 3; k++) {
@@ -208,8 +212,8 @@ void test_apri_exhaustive(Harness &h) {
     h.info("apri_exhaustive: " + mode_text(m));
     if (i == 0)
       h.setup(0, setup_of(m));
-    else if (h.commit(0, m))
-      h.env.fail("ctx=0: valid commit rejected");
+    else
+      commit_mode(h, 0, m);
     for (int k = 0; k < 6; k++) h.send(0, h.env.uniform(8, 40), random_channel(h, -6, 12), kind_of(k));
     h.wait_done(200000);
   }
@@ -285,7 +289,8 @@ void test_apri_mixed(Harness &h) {
     for (int c : ctxs) {
       if (what == 'C') {
         mode[c] = (mode[c] + 1) % int(plans[c].size());
-        if (h.commit(c, plans[c][mode[c]])) h.env.fail(ctx_name(c) + ": valid commit rejected");
+        wait_pending_clear(h, c);
+        commit_mode(h, c, plans[c][mode[c]]);
         continue;
       }
       const int len = h.env.chance(0.2) ? 1 : h.env.uniform(2, 60);
@@ -327,7 +332,7 @@ void test_apri_withheld(Harness &h) {
 
   // A 32-vector block with only its first group's LLRs sent
   const Mode mid = make_mode(6, 3, 1, std::min(8, b.k_max), 24, 127);
-  if (h.commit(0, mid)) h.env.fail("ctx=0: valid commit rejected");
+  commit_mode(h, 0, mid);
   for (int len : {32, 40}) {
     const long before = (*issued)[0];
     h.apr.budget[0] = apri_beats(mid, 16);
@@ -374,7 +379,9 @@ void test_apri_rate16(Harness &h) {
     times->track(c, m.llrs_per_vector());
     ctxs.push_back(c);
   }
-  const std::vector<int> lengths = {96, 128, 96};
+  // About 5,000 vectors in all
+  std::vector<int> lengths;
+  for (int n = 0; n < 48 / h.num_ctx; n++) lengths.push_back(n % 2 ? 128 : 96);
   for (int len : lengths)
     for (int c : ctxs) h.send(c, len, random_channel(h, 5, 20), Apri::uniform);
   const long fill = 2 * apri_beats(m, 16);
@@ -575,7 +582,7 @@ void test_apri_length(Harness &h) {
                                    {"long by one beat, sent after two groups issued", q16, 48, 49 * 16, true}};
   for (const Case &k : cases) {
     feed_others();
-    if (h.commit(victim, k.mode)) h.env.fail("ctx=0: valid commit rejected");
+    commit_mode(h, victim, k.mode);
 
     // A block of the right length, with a partial last beat in Nt 3, passes first
     const int ok_len = k.mode.nt == 3 ? 100 : 20;
@@ -625,7 +632,8 @@ void test_apri_length(Harness &h) {
   {
     feed_others();
     const Mode m = q16;
-    if (h.commit(victim, m)) h.env.fail("ctx=0: valid commit rejected");
+    commit_mode(h, victim, m);
+    const long done = h.sb.blocks_done[victim];
     h.chan.hold[victim] = true;
     h.send(victim, 32, random_channel(h), Apri::uniform);
     h.queue_apriori = false;
@@ -640,7 +648,7 @@ void test_apri_length(Harness &h) {
     h.chan.hold[victim] = false;
     h.env.wait_until([&] { return h.chan.sent[victim] - sent >= 32; }, 20000, "the first block's samples");
     h.chan.hold[victim] = true;
-    h.env.wait_until([&] { return h.sb.blocks_done[victim] >= 1; }, 50000, "the good first block");
+    h.env.wait_until([&] { return h.sb.blocks_done[victim] > done; }, 50000, "the good first block");
     const long before = (*issued)[victim];
     h.sb.allow_drop(victim);
     h.chan.hold[victim] = false;
@@ -658,6 +666,7 @@ void test_apri_length(Harness &h) {
   {
     feed_others();
     h.apr.budget[victim] = 4;
+    h.apr.ends_ahead[victim] = 5;
     for (int k = 0; k < 5; k++) h.apr.push(victim, 1000000 + k, std::vector<int8_t>(size_t(h.env.uniform(1, 16)), 1));
     h.env.wait_until([&] { return h.apr.budget[victim] == 0; }, 20000, "four a priori blocks");
     h.env.run(500);
@@ -668,6 +677,7 @@ void test_apri_length(Harness &h) {
     expect_fault(h, victim, reg::kFaultApri);
     h.expect_reg(reg::ctx(victim, reg::kStatAprLen), 1, "ctx=0 STAT_APR_LEN after a fifth block end");
     restart_ctx(h, victim);
+    h.apr.ends_ahead[victim] = 4;
   }
 
   // The victim runs again, and so did the others throughout
@@ -952,7 +962,7 @@ void test_apri_latency(Harness &h) {
   if (loaded) {
     const size_t first = log.groups.size();
     for (int c = 1; c < h.num_ctx; c++)
-      for (int n = 0; n < 2; n++) h.send(c, 200, random_channel(h, 5, 20), kind_of(n + c));
+      for (int n = 0; n < 64 / h.num_ctx; n++) h.send(c, 200, random_channel(h, 5, 20), kind_of(n + c));
     h.env.wait_until([&] { return h.sb.blocks_done[1] >= 1 || h.sb.open(1); }, 100000, "the other contexts to start");
     for (int n = 0; n < 8; n++) {
       h.send(0, 16, random_channel(h, 5, 20), kind_of(n));
