@@ -358,13 +358,16 @@ cell counts here are those of the placed design.
 +--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
 | ``jmd_chst_qh_store``          | 4,879  | 41.3%       | +1000.1 / +30.2 ps | +1098.5 / +24.2 ps | 0   | 0        | 915ab42 | ``pnr-jmd_chst_qh_store``   |
 +--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
+| ``jmd_egress_store``           | 20,134 | 30.3%       | +970.2 / +42.1 ps  | +1642.3 / +15.7 ps | 0   | 0        | 915ab42 | ``pnr-jmd_egress_store``    |
++--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
 
-Every run passes, and ``jmd_egress_store`` has no layout yet (see below). The flow runs with its stock runtime settings. The
+Every run passes. The flow runs with its stock runtime settings. The
 parts from 740bb2c were laid out on that commit, whose RTL and flow files
-are those of this tree for those parts. The rows of ``jmd_lvl_enumerate``,
-``jmd_lvl_metric``, ``jmd_chst_qh_store``, ``jmd_jobq`` and ``jmd_ingress``
-come from this session's commits that changed them, and ``git diff`` from
-each to this tree touches none of the part's RTL files. In
+are those of this tree for those parts. The rows of ``jmd_chst_qh_store`` and
+``jmd_egress_store`` come from 915ab42, which changed them, and those of
+``jmd_lvl_enumerate``, ``jmd_lvl_metric``, ``jmd_jobq`` and ``jmd_ingress``
+from the commits that last changed them. ``jmd_lvl_metric`` laid out again on
+915ab42 gives exactly the figures of its row. In
 ``syn/config.mk`` it shows the settings of other parts, and the hold margin
 of ``jmd_jobq``, which this file now sets to 0 for every other part, the
 flow's default. ``jmd_lvl_metric`` started on 53fa36c, and the work tree
@@ -402,20 +405,24 @@ at BC on the read address of its channel buffer (``hbuf_raddr_r`` into the
 ``fakeregfile_64x64`` macro), whose read clock arrives 18 ps after the
 register's.
 
-``jmd_egress_store`` has no layout on this tree. At 40% utilization it
-needed about 13 GB in detailed routing and was left with 7,525 violations
-after the first pass, and both runs were stopped. At 25% the macro placer
-left channels between its four ``fakeram7_256x256`` macros that the power
-grid could not repair (PDN-0179). At 30% with the macros placed by
-``syn/macros_egress_store.tcl`` in two facing columns at the core's edges,
-the power grid is built, and global routing ends with an overflow of 361
-(GRT-0116, 13% of the routing resources used), so the run stops there.
-Splitting the part (the word store with its macros in one part, the pick
-and credit logic in another, with a register between them) is the next
-step and is not in this tree. The machine has 24 GB and 8 cores, and the
-parts ran two to six at a time beside synthesis, simulation and the
-whole-netlist timing. With one part missing, the layouts' cell counts are
-not summed. The synthesized parts are summed after the parts table above.
+``jmd_egress_store`` passes at 30% utilization with its four
+``fakeram7_256x256`` macros in one row along the bottom of the core
+(``syn/macros_egress_store.tcl``). Each macro has its 525 signal pins on its
+left edge (84 um), so each stands unmirrored with a channel of about 30 um in
+front of that edge, and the pick logic sits above the row. Global routing
+then ends without overflow, and detailed routing goes from 7,226 violations
+after its first pass to none, in 1 h 19 min and 10.6 GB at two threads. The
+earlier floorplans failed. At 40% detailed routing was left with 7,525
+violations after its first pass and was stopped. At 25% the macro placer
+left channels between the macros that the power grid could not repair
+(PDN-0179). With the macros in two columns at the core's left and right
+edges, the left column unmirrored and the right one mirrored, every pin edge
+faced the core boundary rather than the cells, and global routing ended with
+an overflow of 361 (GRT-0116).
+
+The machine has 24 GB and 8 cores, and the parts ran two to six at a time
+beside synthesis and simulation. The synthesized parts are summed after the
+parts table above.
 
 Earlier layouts (14 parts, all passing, worst WC setup +386.6 ps) used the
 65 ps budget and the units before their split, so they are not counted here.
