@@ -75,18 +75,37 @@ module jmd_soft_sort
   end
 
   // Counter-hypotheses
+  // The search runs on bit vectors over the entries, because a plain loop over
+  // every level, bit and pair of entries exceeds the elaborators' unroll limit
+  // in the full build.
+  logic [     K_MAX-1:0][   K_MAX-1:0]            ahead_of;
+  logic [NUM_LEVELS-1:0][DIM_BITS-1:0][K_MAX-1:0] ones;
+
+  always_comb begin
+    for (int i = 0; i < K_MAX; i++) begin
+      for (int j = 0; j < K_MAX; j++) begin
+        ahead_of[i][j] = ahead[j][i];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < NUM_LEVELS; l++) begin
+      for (int g = 0; g < DIM_BITS; g++) begin
+        for (int j = 0; j < K_MAX; j++) begin
+          ones[l][g][j] = i_gray[j][l][g];
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int l = 0; l < NUM_LEVELS; l++) begin
       for (int g = 0; g < DIM_BITS; g++) begin
         for (int i = 0; i < K_MAX; i++) begin
-          logic same_ahead;
-          same_ahead = 1'b0;
-          for (int j = 0; j < K_MAX; j++) begin
-            if (j != i && ahead[j][i] && i_gray[j][l][g] == i_gray[i][l][g]) begin
-              same_ahead = 1'b1;
-            end
-          end
-          counter[l][g][i] = i_valid[i] && !first[i] && !same_ahead;
+          logic [K_MAX-1:0] same;
+          same = i_gray[i][l][g] ? ones[l][g] : ~ones[l][g];
+          counter[l][g][i] = i_valid[i] && !first[i] && !(|(ahead_of[i] & same));
         end
         found[l][g] = |counter[l][g];
         rank[l][g]  = '0;
