@@ -434,6 +434,82 @@ Findings
        blocks of their own, which now fault the context, so its dropped
        vectors no longer carry ``TLAST``. No top-level test has run an
        empty block.
+   * - 40
+     - The whole-netlist timing of the reduced build charged every path the
+       largest port wire of any part (882 ps, one net that reaches hundreds
+       of registers in ``jmd_ingress``) and a further crossing, on a
+       synthesized netlist in which the gates of a unit split into parts
+       carry no part name. 26 searches failed that had +684 to +874 ps
+       before the margin, and the worst "crossing" lay inside one
+       ``jmd_sqrd_lane``. The check measured no real path.
+     - serious
+     - ``make sta-reduced`` stitches the routed netlists of the part
+       layouts under the reduced top, reads each part's extracted
+       parasitics onto its instances and charges only the nets between
+       parts with the SDC's 100 ps wire budget. ``jmd_lvl_cancel`` and
+       ``jmd_bmrg`` are laid out at every stage, since their ports differ by
+       stage.
+     - ``make sta-reduced`` on the routed parts. Not yet run on the whole
+       reduced build, because the layouts of every part of one tree are not
+       yet on one machine (see Implementation).
+   * - 41
+     - The layout of ``jmd_chst_qh_store`` with a write register on the
+       rising edge missed hold by 13.4 ps at BC. Its macros ask 50 ps of
+       hold and their clock pins sit about 22 ps behind the flip-flops, and
+       hold buffers for hundreds of data bits reached the resizer's limit.
+     - serious
+     - The write data is copied on the falling edge into the macros, half a
+       period away from the macro's edge (512 more flip-flops in the
+       reduced build).
+     - ``make pnr-jmd_chst_qh_store`` on 915ab42 passes (WC +1000.1 /
+       +30.2 ps, BC +1098.5 / +24.2 ps). ``test-chst`` and
+       ``test-top-reduced-smoke`` pass.
+   * - 42
+     - ``jmd_egress_store`` at 30% with its four ``fakeram7_256x256`` in
+       two columns at the core's edges ended global routing with an
+       overflow of 361. Each macro has 525 pins on its left edge, and both
+       columns stood with their pin edges against the core boundary.
+     - serious
+     - The four macros stand in one row along the bottom of the core,
+       unmirrored, each with a channel of about 30 um in front of its pin
+       edge (``syn/macros_egress_store.tcl``).
+     - ``make pnr-jmd_egress_store`` on 915ab42 passes (no overflow, no
+       DRC, WC +970.2 / +42.1 ps, BC +1642.3 / +15.7 ps).
+   * - 43
+     - In its ring-order case ``rules_drain`` let one sample-credit clear
+       and one LLR abort pass before the ``DESC_ERR`` of a bad descriptor
+       checked while draining.
+     - minor
+     - The test checks exactly what the specification states: the fault
+       comes without a clear, an abort or ``EVENT.DRAIN_DONE`` from the
+       drain.
+     - ``test-top-rules_drain`` and ``test-top-reduced-rules_drain`` pass
+       at seeds 1 to 3, with no clear and no abort.
+   * - 44
+     - No top-level test ran a block whose every vector is dropped for
+       lack of credit.
+     - minor
+     - A test of that case: the context faults with ``LEN_ERR`` only after
+       the groups ahead of the block have been issued and its channel is
+       ready, and the other contexts run on.
+     - ``test-top-rules_dropped_block`` and its reduced twin pass at seeds
+       1 to 3.
+   * - 45
+     - With the egress read-out held back in bursts, one context committed
+       to 25% among three committed and 13 flooding contexts got 24.98% of
+       one 16,384-cycle window in which it was eligible throughout. It
+       waited behind one group of each other committed context, a swing of
+       25 tokens against the 24 slots of margin that a fill of
+       ``(R + 1.5)/256`` gives a window.
+     - serious
+     - None in the RTL yet. The scheduler follows the specification, so a
+       fix changes the committed fill or the order of committed picks, and
+       with it the rule for refused ``RATE`` writes.
+     - ``test-sched`` with the new burst and random-walk stimuli passes at
+       seeds 1 to 3 (worst counted window 25.05%). ``test-sched-shortfall``
+       reproduces the case at seed 4 and is a known failure.
+       ``test-top-iso_committed_bursty`` passes at seeds 1 to 3 (worst
+       window 26.44%).
    * - AP-1
      - One context with flagged blocks n and n+1 of 16 vectors at Nt 8,
        64QAM. All 48 a priori beats of block n are stored and none of block
