@@ -36,7 +36,12 @@ class Channelizer : public Agent {
   // Drops the queued vectors of a context; a vector already started still ends
   void discard(int ctx) { queue_[ctx].clear(); }
   // Credits may arrive from now on (the ENABLE write was posted)
-  void expect_credits(int ctx) { enabled_[ctx] = true; }
+  void expect_credits(int ctx) {
+    enabled_[ctx] = true;
+    if (on_expect_credits) on_expect_credits(ctx);
+  }
+  // The other credit sidebands follow the same ENABLE
+  std::function<void(int ctx)> on_expect_credits;
   // Sends one vector at the next opportunity whether or not it has credit
   void force(const SampleVector &v) { forced_.push_back(v); }
   // Sends a first beat of the context with its credit and no second beat, so

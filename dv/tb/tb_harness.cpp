@@ -66,6 +66,7 @@ Harness::Harness(Device &device, const std::string &test, uint64_t seed, const j
   env.every_cycle([this] { est.tick(); });
   memory.set_checker(&est);
   sb.on_flagged_done = [this](int c) { apr.release(c); };
+  chan.on_expect_credits = [this](int c) { apr.expect_credits(c); };
   env.watchdog(20000, [this] { return sb.pending() > 0 || chan.queued() > 0 || apr.queued() > 0; });
   env.describe = [this] { return describe(); };
   for (int c = 0; c < num_ctx; c++) {
@@ -166,7 +167,6 @@ void Harness::setup(int ctx, const CtxSetup &s) {
 
 void Harness::enable(int ctx) {
   chan.expect_credits(ctx);
-  apr.expect_credits(ctx);
   regs.write(reg::ctx(ctx, reg::kCtxCmd), reg::kCmdEnable);
   const uint32_t state = regs.read(reg::ctx(ctx, reg::kCtxState)) & 7;
   if (state != reg::kRunning)
