@@ -19,6 +19,9 @@ HEADER = ("# Deliberate test bugs, not design changes. Each row is applied to a 
 FIELDS = ["id", "file", "line", "kind", "operator", "old", "new", "test", "result", "killed_by",
           "waiver"]
 
+# Tests made of several testbench builds, each in its own folder
+PARTS = {"apri": "apri-*-d*"}
+
 # Units whose lines count as control logic; the rest is datapath
 CONTROL = {
     "jmd_csr", "jmd_csr_axil", "jmd_ctx", "jmd_jobq", "jmd_jobq_ctx", "jmd_axi_rd",
@@ -26,6 +29,7 @@ CONTROL = {
     "jmd_egress", "jmd_egress_pack", "jmd_egress_out", "jmd_egress_rsv", "jmd_egress_chain",
     "jmd_egress_store", "jmd_page_pool", "jmd_chst_bank",
     "jmd_chst_control", "jmd_sqrd_ctrl", "jmd_sqrd_wb", "jmd_fifo", "jmd_rr_arb",
+    "jmd_apri", "jmd_apri_rx", "jmd_apri_credit", "jmd_apri_chain", "jmd_sched_apri",
 }
 
 # The test that runs each unit
@@ -47,6 +51,9 @@ TESTS = {
     "jmd_sqrd_wb": "sqrd-full", "jmd_rsqrt": "sqrd-full", "jmd_sqrd_job": "sqrd-full",
     "jmd_sqrd_load": "sqrd-full", "jmd_sqrd_tag": "sqrd-full", "jmd_sqrd_matrix": "sqrd-full",
     "jmd_sqrd_operand": "sqrd-full", "jmd_sqrd_accum": "sqrd-full", "jmd_sqrd_result": "sqrd-full",
+    "jmd_apri": "apri", "jmd_apri_rx": "apri", "jmd_apri_credit": "apri", "jmd_apri_chain": "apri",
+    "jmd_apri_write": "apri", "jmd_apri_read": "apri", "jmd_apri_delay": "apri",
+    "jmd_soft_prior": "soft", "jmd_soft_sort": "soft", "jmd_sched_apri": "sched",
 }
 
 # Fixed operator list, tried in this order on a drawn line
@@ -90,12 +97,14 @@ def candidates(path):
     rows = []
     with open(path) as handle:
         for number, text in enumerate(handle, 1):
+            # Without its newline, so that an operator ending the line is not drawn
+            text = text.rstrip("\n")
             if "`ifndef SYNTHESIS" in text:
                 break
             if SKIP.search(text) or "assert" in text or "$" in text:
                 continue
             if any(re.search(pattern, text) for _, pattern, _ in OPERATORS):
-                rows.append((number, text.rstrip("\n")))
+                rows.append((number, text))
     return rows
 
 
@@ -151,6 +160,8 @@ def draw(args):
             continue
         if args.unit and not unit.startswith(args.unit):
             continue
+        if args.file and f"rtl/{name}" not in args.file:
+            continue
         kind = "control" if unit in CONTROL else "datapath"
         for number, _ in candidates(f"rtl/{name}"):
             if (f"rtl/{name}", str(number)) not in taken:
@@ -161,7 +172,10 @@ def draw(args):
         numbers = [int(n) for n in re.findall(r"\bM(\d+)\b", handle.read())]
     next_id = max(numbers, default=0) + 1
     # A row that left the table is replaced from its own unit, of either kind
-    if args.unit:
+    if args.file:
+        units = "+".join(os.path.basename(f)[:-3] for f in args.file)
+        draws = [(pools["control"] + pools["datapath"], args.count, f"{args.seed}-{units}")]
+    elif args.unit:
         draws = [(pools["control"] + pools["datapath"], args.count, f"{args.seed}-{args.unit}")]
     else:
         draws = [(pools[kind], args.count // 2, f"{args.seed}-{kind}") for kind in ("control", "datapath")]
@@ -202,6 +216,17 @@ def test_log(build, test):
     return os.path.join(build, test, "sim.log")
 
 
+def sim_text(build, test):
+    """Simulation log of a test, or the logs of its parts in the order they ran; None if missing."""
+    if test in PARTS:
+        paths = sorted(glob.glob(os.path.join(build, PARTS[test], "sim.log")), key=os.path.getmtime)
+    else:
+        paths = [test_log(build, test)] if os.path.exists(test_log(build, test)) else []
+    if not paths:
+        return None
+    return "".join(open(path, errors="replace").read() for path in paths)
+
+
 def classify(log):
     """assertion, watchdog or mismatch from the first failure line of a simulation log."""
     for line in log.splitlines():
@@ -234,9 +259,7 @@ def make_test(tree, build, test, timeout, log_path):
             os.killpg(process.pid, 9)
             process.wait()
             status = None
-    sim = test_log(build, test)
-    text = open(sim, errors="replace").read() if os.path.exists(sim) else None
-    return status, time.time() - start, text
+    return status, time.time() - start, sim_text(build, test)
 
 
 def file_list(tree, name):
@@ -382,6 +405,9 @@ class Runner:
     def run_reference(self, test):
         build = os.path.join(self.root, "reference")
         shutil.rmtree(os.path.dirname(test_log(build, test)), ignore_errors=True)
+        if test in PARTS:
+            for part in glob.glob(os.path.join(build, PARTS[test])):
+                shutil.rmtree(part, ignore_errors=True)
         os.makedirs(build, exist_ok=True)
         status, seconds, text = make_test(os.getcwd(), build, test, self.args.timeout,
                                           os.path.join(build, f"{test}.log"))
@@ -426,14 +452,19 @@ class Runner:
         reference_dir = test_dir.replace(build, os.path.join(self.root, "reference"), 1)
         model_dir = os.path.join(reference_dir, "model") if row["test"].startswith("top-") else reference_dir
         target_dir = os.path.join(test_dir, "model") if row["test"].startswith("top-") else test_dir
-        os.makedirs(target_dir, exist_ok=True)
-        for pattern in RUNTIME:
-            for name in glob.glob(os.path.join(model_dir, pattern)):
-                copy = shutil.copy2(name, target_dir)
-                # Verilator rewrites its makefile, which the runtime objects
-                # depend on, so they are dated past this run to be kept.
-                later = time.time() + self.args.timeout
-                os.utime(copy, (later, later))
+        pairs = [(model_dir, target_dir)]
+        if row["test"] in PARTS:
+            pairs = [(part, os.path.join(build, os.path.basename(part)))
+                     for part in glob.glob(os.path.join(self.root, "reference", PARTS[row["test"]]))]
+        for model_dir, target_dir in pairs:
+            os.makedirs(target_dir, exist_ok=True)
+            for pattern in RUNTIME:
+                for name in glob.glob(os.path.join(model_dir, pattern)):
+                    copy = shutil.copy2(name, target_dir)
+                    # Verilator rewrites its makefile, which the runtime objects
+                    # depend on, so they are dated past this run to be kept.
+                    later = time.time() + self.args.timeout
+                    os.utime(copy, (later, later))
 
         status, seconds, text = make_test(tree, build, row["test"], self.args.timeout,
                                           os.path.join(work, "make.log"))
@@ -582,6 +613,8 @@ def main():
     drawer.add_argument("--seed", default="juvisy")
     drawer.add_argument("--build", default="build")
     drawer.add_argument("--unit", help="draw only from the files of this unit, for example jmd_egress")
+    drawer.add_argument("--file", action="append",
+                        help="draw only from this RTL file, for example rtl/jmd_csr.sv (repeatable)")
     runner = sub.add_parser("run")
     runner.add_argument("--build", default="build")
     runner.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
