@@ -10,7 +10,23 @@ control logic) and the table was committed before the first run. M02 and M23
 have left it since, because RTL edits removed their lines, and a later draw
 added M31 and M32 so that the table again holds 30 rows. M07 left when the
 egress page chains moved into their own part, and M33 replaced it, drawn from
-the same unit with `mutants.py draw --unit jmd_egress --count 1`. A row leaves
+the same unit with `mutants.py draw --unit jmd_egress --count 1`. M16 left
+when the survivor ranks of jmd_soft moved into jmd_soft_sort.
+
+The a priori input added M34 to M41, drawn with `--file` from its new and
+changed files and committed before their first run. Two come from the control
+parts of jmd_apri (jmd_apri, jmd_apri_rx, jmd_apri_credit and jmd_apri_chain)
+and two from its datapath parts (jmd_apri_write, jmd_apri_read and
+jmd_apri_delay). Two come from jmd_soft_prior and jmd_soft_sort, one from
+jmd_sched_apri and one from jmd_jobq, jmd_jobq_ctx, jmd_csr and jmd_ctx, so
+four of the eight are control rows. For example, the last one was drawn with
+
+```
+python3 dv/mutants/mutants.py draw --count 1 --file rtl/jmd_jobq.sv \
+    --file rtl/jmd_jobq_ctx.sv --file rtl/jmd_csr.sv --file rtl/jmd_ctx.sv
+```
+
+The table now holds 37 rows. A row leaves
 the table only when it no longer builds or its line is gone, and its reason is
 then written below the header as a line starting with `# Left the table:`. A
 new draw only adds rows. When an RTL edit moves a line, the
@@ -26,6 +42,9 @@ python3 dv/mutants/mutants.py run --build build M18 M24
 ```
 
 Each test first runs once on the unmodified tree (`build/mutants/reference`).
+`test-apri` builds its testbench four times (both builds, several delays), and
+a row of it is judged on the logs of the builds that ran before the first
+failure.
 A mutant counts only against a test that passes there. The mutant builds reuse
 the reference build's Verilator runtime objects and compile the model at `-O1`
 (initialization code at `-O0`), as the top-level harness does.
