@@ -308,6 +308,65 @@ of ``APR_RSV_PAGES`` pages (192 credits), and the shared pages are granted
 only between a context's enable and its flush. ``o_free_pages`` is the number
 of shared pages that no context holds, ``APR_SHARED_PAGES`` when none is held.
 
+Inside the unit
+~~~~~~~~~~~~~~~
+
+``jmd_apri`` holds the a priori RAM, a single ``jmd_ram_sp`` instance
+(``u_ram``, eight ``fakeram7_256x256`` macros in the full build and two in the
+reduced one), and connects its parts around it. The RAM stays one plain
+instance so that the layout can place each macro with a channel of its own.
+
+===================== ===================================================================
+part                  contents
+===================== ===================================================================
+``jmd_apri_rx``       port register, store or drop, stored-beat counts, block-end queues
+``jmd_apri_credit``   unspent credits, shared pages, credit messages and clears
+``jmd_apri_chain``    page pool, links, writer and reader of each context, page frees
+``jmd_apri_write``    pairing registers, write queue, word lookup for the read-out
+``jmd_apri_read``     read plan, word reads, byte gearbox with its kept word
+``jmd_apri_delay``    delay RAM (``jmd_ram_1r1w``) with a flag per slot
+===================== ===================================================================
+
+A beat is stored or dropped, and its credit taken, in the cycle it is
+accepted. It goes to the chain and the pairing register in the next cycle,
+unless its context is flushed then. ``o_stat_drop`` follows the acceptance of
+a dropped beat by one cycle, and ``o_fault`` that of the faulting ``TLAST``
+beat by two. The write queue has ``NUM_CTX/2 + 1`` entries in flops. A word of
+a flushed context or of a freed page stays in the queue but is never written,
+and leaves in any cycle, while a live word waits for an even cycle.
+
+The read-out of a vector issued in cycle t follows this timeline. ``R1`` is
+the first odd cycle from t + 2 on, so it is t + 2 or t + 3.
+
+============== ===================================================================
+cycle          step
+============== ===================================================================
+t + 1          the reader moves on, the vector's first word and the two after it
+               are planned
+R1             the kept word is checked, the first word read or looked up
+R1 + 2         the second word read or looked up
+R1 + 3         the gearbox cuts the record
+R1 + 4         the record is written into the slot of cycle t
+t + 5          a page that the reader left at t + 1 is freed
+============== ===================================================================
+
+A vector that starts late in a word can span three words, for example one of
+42 bytes from byte 30. The gearbox then takes the first one from its kept
+word, which the previous vector of the same group left there. This holds
+because a group's vectors issue in consecutive frames, with no flagged vector
+of another context between them, and a group starts at byte 0 or 16 of a word,
+which ``jmd_sched`` guarantees. A kept word that came from a pairing register
+serves only for bytes of its low beat. The flush of a context drops its kept
+word.
+
+The delay is the parameter ``SOFT_DELAY`` (default ``APR_SOFT_DELAY``). The
+unit takes any value from 10 to 480 and stops elaboration outside that range,
+because the record is written up to seven cycles after the issue and a slot
+comes back after 512 cycles. A slot is picked by the issue cycle divided by
+four, so the unit needs no phase from ``jmd_sched``. We keep a flag and the
+cycle within the frame for each slot, and read the slot one cycle before its
+output.
+
 jmd_jobq
 --------
 
