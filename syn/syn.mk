@@ -12,7 +12,7 @@ export SYN_CORES
 # has the widest interference sum and the longest path. Of the parts of
 # jmd_lvl only jmd_lvl_cancel depends on the stage, so the other two take no
 # parameters.
-SYN_UNITS := jmd_csr jmd_ctx jmd_jobq jmd_sqrd jmd_chst jmd_sched jmd_ingress jmd_rot \
+SYN_UNITS := jmd_csr jmd_ctx jmd_jobq jmd_sqrd jmd_chst jmd_sched jmd_ingress jmd_apri jmd_rot \
 	jmd_level jmd_soft jmd_egress
 SYN_PARTS := jmd_rsqrt jmd_sqrd_scalar jmd_sqrd_ctrl jmd_sqrd_lane jmd_sqrd_tree jmd_sqrd_dp \
 	jmd_sqrd_wb jmd_sqrd_load jmd_sqrd_job jmd_sqrd_tag jmd_sqrd_matrix jmd_sqrd_operand \
@@ -31,6 +31,11 @@ SYN_PARAMS_reduced_jmd_bmrg := STAGE 7
 SYN_PARAMS_full_jmd_sqrd_tree := N 8 W 42
 SYN_PARAMS_reduced_jmd_sqrd_tree := N 4 W 42
 SYN_PARAMS_reduced_jmd_page_pool := PAGES 64 OWNERS 4 FREE_PORTS 1
+# APR_SOFT_DELAY is set when jmd_apri joins the pipeline, so until then the
+# unit is synthesized at a delay near the pipeline's. The value is only a
+# constant in one subtraction.
+SYN_PARAMS_full_jmd_apri := SOFT_DELAY 300
+SYN_PARAMS_reduced_jmd_apri := SOFT_DELAY 160
 SYN_PARAMS_full_jmd_cmul := A_W 16 B_W 16 CONJ_A 0 PIPE 2
 SYN_PARAMS_reduced_jmd_cmul := $(SYN_PARAMS_full_jmd_cmul)
 
