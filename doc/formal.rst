@@ -9,7 +9,10 @@ to one owner at a time, while those two units must free only pages they hold.
 The channel-state bank must take only legal transitions and keep its release
 flags right, the bitonic merge of ``jmd_bmrg`` must return a sorted list
 drawn from its inputs, and the AXI read master must never reuse an ID that is
-still outstanding. We prove each of them with SymbiYosys at small parameters,
+still outstanding. The a priori check of the scheduler (``jmd_sched_apri``)
+must claim every stored a priori beat once, never claim a beat that is not
+stored, and pop a block end only with the block's last group. We prove each of
+them with SymbiYosys at small parameters,
 the page ownership of the two users at 2 contexts and 8 pages (see Page
 users), and check the same properties as concurrent SVA in a Verilator
 testbench with random stimulus.
@@ -54,6 +57,9 @@ of the SVA testbench included. The two chain tasks ran side by side at the end
 and used 222 s (ingress) and 188 s (egress) of process time. An earlier run of
 ``make formal-ingress-chain`` at a load average of about 22 stopped at TIMEOUT
 after 600 s, which is why the chain tasks have a limit of 1,200 s.
+``claim-ctx2`` was added later and has not run under ``make formal`` yet.
+Its time is from ``make formal-claim-ctx2`` with one other SymbiYosys task
+beside it, at a load average of about 10.
 
 ================== ================= ================================ =============== ================== ====== =======
 task               unit              sizes                            engine          depth              result seconds
@@ -80,6 +86,8 @@ egress-rules       jmd_egress        reduced build (4 contexts, 64    smtbmc bit
 ingress-chain      jmd_ingress       2 contexts, 8 pages (4 shared),  smtbmc bitwuzla unbounded, k = 1   proved 413
                                      receiver and credit unit cut
 egress-chain       jmd_egress        2 contexts, 8 pages, packer cut  smtbmc bitwuzla unbounded, k = 1   proved 344
+claim-ctx2         jmd_sched_apri    2 contexts, 48 beats a context,  smtbmc yices    unbounded, k = 6   proved 84
+                                     8-bit count
 ================== ================= ================================ =============== ================== ====== =======
 
 WIDTH 1025 is the narrowest word that makes a 4-deep ``jmd_fifo`` use its RAM
@@ -178,6 +186,18 @@ p_unspent_reserve    jmd_ingress       a context's unspent sample credit never e
                                        (rules task)
 p_credit_reserve     jmd_ingress       nor does it with the credit of the context's partial vector added,
                                        which a protocol error could still give back (rules task)
+p_claim              jmd_sched_apri    the claim pointer equals the block's start plus the beats of its full
+                                       groups taken, and a block's last group moves it to the start plus
+                                       ``ceil(N / 16)``
+p_within_stored      jmd_sched_apri    the stored count less the claim pointer, modulo the count's width, is
+                                       at most the beats a context can hold, so the claim never passes the
+                                       stored beats
+p_take_stored        jmd_sched_apri    every take of a flagged group finds its beats stored and not claimed
+p_last_end           jmd_sched_apri    a flagged block's last group is taken only with the block end present
+                                       and equal to ``N``
+p_pop_present        jmd_sched_apri    no pop of an empty block-end queue
+p_pop_last           jmd_sched_apri    a pop comes exactly with the take of a flagged block's last group, for
+                                       its context
 ==================== ================= ==================================================================
 
 In the FIFO harness any push can be marked, and a later one too while the
@@ -281,6 +301,46 @@ An earlier form of the same tasks at the reduced build's sizes, with 192 and
 337 assertions and without ``h_slots``, stopped at TIMEOUT after 3,600 s
 under ``make formal-chain``.
 
+A priori claim pointer
+----------------------
+
+``jmd_sched_apri`` runs under a harness that plays both of its neighbours.
+For ``jmd_apri`` it keeps each context's stored count, which rises by at most
+one beat a cycle and only while the context holds fewer beats than its
+reserve and the shared pages allow (48 at the proof sizes). Beats leave that
+store only once the harness's own claim has passed them, so the read-out never
+frees a beat that was not claimed. The head of the block-end queue is a
+register that stays put until it is popped or flushed. A new head can appear
+with any length ``E`` whose ``ceil(E / 16)`` beats are stored, counted from
+the end of the last block popped. A wrong or merged length is therefore
+allowed, as after a dropped beat or a lost end.
+
+For ``jmd_sched`` the harness runs the four-cycle frame. Blocks are loaded
+into a free bank with any length of up to 255 vectors and any vector size up
+to ``LLR_PER_VEC``, and the bank is ready at the earliest in the next cycle.
+The safe pick is sampled at phase 1 and excludes the context that took at
+phase 0, the speculative pick is that context with ``o_spec_ok`` at phase 3,
+and a start comes only at phase 3 while the context runs. Every group other
+than a block's last is a full group of 16 vectors and stays within the
+block. The harness keeps its own claim pointer from these takes and compares
+it with the unit's.
+
+The unit takes its sizes from ``jmd_pkg``, so the task reads a copy of the
+reduced build's package in which ``dv/formal/claim_sizes.sed`` changed seven
+lines: 2 contexts, ``BLK_LEN_W`` 8, pages of 4 words with 2 reserve pages
+(8 pages, 48 beats a context), ``APR_CNT_W`` 8 and ``APR_LLRS_W`` 14. Beats
+keep their 16 LLRs, because the unit counts a full group as ``Nt x 2 x b``
+beats. The task stops with an error unless all seven lines changed. With an
+8-bit count and blocks of up to 383 beats, the stored count and the claim
+pointer wrap within a block, as the 16-bit count does in both builds.
+
+The ``h_*`` invariants tie the unit's take register, claimed beats, remaining
+beats and block lengths to the harness, bound the beats between the released
+and the stored count, and keep every shown block end within the beats stored.
+The ``cover`` task of ``claim.sby`` reaches a pop after a group of more than
+one beat, a last group that waits for its beats with its end present, and an
+``APRI_ERR`` fault, within 40 steps.
+
 Assumptions
 -----------
 
@@ -311,6 +371,13 @@ jmd_ingress,      a page is taken only while the pool offers one (chain tasks on
 jmd_egress
 jmd_ingress       the receiver sends no stored vector of a context that waits for its pool flush
                   (chain task only, proved by the rules task)
+jmd_sched_apri    a context is flushed only while it does not run, and runs again a frame after its
+                  flush at the earliest (``jmd_ctx`` enables only from DISABLED)
+jmd_sched_apri    a bank is loaded only while free, groups other than a block's last are full and stay
+                  within the block, and a start follows the safe or speculative pick of its frame
+                  (``jmd_chst`` and ``jmd_sched``)
+jmd_sched_apri    the stored count rises by at most one beat a cycle, up to the beats a context can
+                  hold, and every block end shown is covered by the stored beats (``jmd_apri``)
 ================= ===================================================================================
 
 The first rows are the rules the units' users keep, as the interface
@@ -390,6 +457,16 @@ bounds ``p_unspent_reserve`` and ``p_credit_reserve`` and the invariants
 ``h_held_partial`` and ``h_idle_credit``. In simulation the unit's own
 ``a_unspent_range`` covers the first bound, and the top-level harness checks
 the second at the ports (``ports_smp_partial``).
+
+The a priori check runs at the full build's sizes (16 contexts, 16-bit
+count) against a random environment that follows the harness's rules.
+Contexts stop at random or on their own fault and are flushed a few cycles
+later, the decoder sends the length of each context's next flagged block and
+now and then a wrong one, and the beat rate of each context changes from time
+to time. Its counts are pops, speculative takes of flagged groups, last or
+full groups that wait for their beats, and ``APRI_ERR`` faults. The bench
+also runs the unit's own ``a_claim_within_stored``, ``a_pop_present`` and
+``a_take_within_stored``.
 
 The testbench is built twice. The second build (``sva-stray``) sets ``STRAY``,
 so that each pool port also frees a random page now and then, held or not,

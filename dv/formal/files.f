@@ -17,6 +17,7 @@ rtl/jmd_egress_rsv.sv
 rtl/jmd_egress_chain.sv
 rtl/jmd_egress_store.sv
 rtl/jmd_egress.sv
+rtl/jmd_sched_apri.sv
 dv/formal/fifo_sva.sv
 dv/formal/arb_sva.sv
 dv/formal/pool_sva.sv
@@ -25,6 +26,7 @@ dv/formal/merge_sva.sv
 dv/formal/axi_sva.sv
 dv/formal/ingress_sva.sv
 dv/formal/egress_sva.sv
+dv/formal/claim_sva.sv
 dv/formal/page_shadow.sv
 dv/formal/ingress_props.sv
 dv/formal/egress_props.sv
@@ -37,3 +39,4 @@ dv/formal/tb_formal_merge.sv
 dv/formal/tb_formal_axi.sv
 dv/formal/tb_formal_ingress.sv
 dv/formal/tb_formal_egress.sv
+dv/formal/tb_formal_claim.sv

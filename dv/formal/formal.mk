@@ -11,7 +11,8 @@ FORMAL_PROOFS := \
 	bank-stores3 \
 	merge-n2_keep4 merge-n4_keep4 merge-n4_keep8 merge-n8_keep8 merge-n8_keep16 merge-n16_keep16 \
 	axi-ctx4 \
-	ingress-rules egress-rules ingress-chain egress-chain
+	ingress-rules egress-rules ingress-chain egress-chain \
+	claim-ctx2
 
 # Every sby file sets its own timeout, and this one catches a hung tool
 FORMAL_TIMEOUT := 660

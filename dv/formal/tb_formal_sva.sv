@@ -37,6 +37,10 @@ module tb_formal_sva #(
   int   egress_freed;
   int   egress_flushed;
   int   egress_split;
+  int   claim_popped;
+  int   claim_spec;
+  int   claim_waited;
+  int   claim_faulted;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -202,6 +206,14 @@ module tb_formal_sva #(
       .o_split  (egress_split)
   );
 
+  tb_formal_claim u_claim (
+      .i_clk    (clk),
+      .o_popped (claim_popped),
+      .o_spec   (claim_spec),
+      .o_waited (claim_waited),
+      .o_faulted(claim_faulted)
+  );
+
   // Every check must have had work to do
   function automatic bit exercised(string name, int hits);
     $display("%-28s %0d", name, hits);
@@ -246,6 +258,10 @@ module tb_formal_sva #(
     ok &= exercised("egress page frees", egress_freed);
     ok &= exercised("egress flushes of a chain", egress_flushed);
     ok &= exercised("egress half-sent words", egress_split);
+    ok &= exercised("a priori pops", claim_popped);
+    ok &= exercised("a priori speculative takes", claim_spec);
+    ok &= exercised("a priori groups waiting", claim_waited);
+    ok &= exercised("a priori faults", claim_faulted);
     if (ok) begin
       $display("PASS");
     end else begin
