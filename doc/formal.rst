@@ -58,8 +58,8 @@ and used 222 s (ingress) and 188 s (egress) of process time. An earlier run of
 ``make formal-ingress-chain`` at a load average of about 22 stopped at TIMEOUT
 after 600 s, which is why the chain tasks have a limit of 1,200 s.
 ``claim-ctx2`` was added later and has not run under ``make formal`` yet.
-Its time is from ``make formal-claim-ctx2`` with one other SymbiYosys task
-beside it, at a load average of about 10.
+Its time is from ``make JOBS=2 formal-claim-ctx2`` with one other SymbiYosys
+task beside it on the shared machine.
 
 ================== ================= ================================ =============== ================== ====== =======
 task               unit              sizes                            engine          depth              result seconds
@@ -86,7 +86,7 @@ egress-rules       jmd_egress        reduced build (4 contexts, 64    smtbmc bit
 ingress-chain      jmd_ingress       2 contexts, 8 pages (4 shared),  smtbmc bitwuzla unbounded, k = 1   proved 413
                                      receiver and credit unit cut
 egress-chain       jmd_egress        2 contexts, 8 pages, packer cut  smtbmc bitwuzla unbounded, k = 1   proved 344
-claim-ctx2         jmd_sched_apri    2 contexts, 48 beats a context,  smtbmc yices    unbounded, k = 6   proved 84
+claim-ctx2         jmd_sched_apri    2 contexts, 48 beats a context,  smtbmc yices    unbounded, k = 6   proved 112
                                      8-bit count
 ================== ================= ================================ =============== ================== ====== =======
 
@@ -514,6 +514,18 @@ partial credit ignored      free check of the RTL before the fix        ingress-
                                                                         at chain sizes p_credit_reserve step 69, p_unspent_reserve step 70
 =========================== =========================================== ====================================================================== ========================== =======================
 
+The claim pointer faults were run once each in bounded mode (24 steps) on a
+copy of ``jmd_sched_apri`` with the harness of ``claim-ctx2``. The SVA
+testbench was not run on them.
+
+====================== ============================================== =================================================
+fault                  change                                         bounded run
+====================== ============================================== =================================================
+claim one beat too far ``+ 1`` in the claim pointer update            FAIL p_claim and p_within_stored, step 10
+last group without end ``i_apr_end_valid`` left out of ``last_ok``    FAIL p_last_end, step 9
+full group one short   ``have + 1 >= i_llrs`` in ``full_ok``          FAIL p_take_stored, step 9
+====================== ============================================== =================================================
+
 Apart from the two page-user rows, every proof that stopped at UNKNOWN is
 marked as bounded in the table, with the property that the bounded run found
 violated. The FIFO read pointer fault first shows up in the AXI bench, whose
@@ -574,5 +586,8 @@ Known limits
   ``ports_smp_partial`` only.
 * The drop and error marking of the AXI master (``o_beat_drop``,
   ``o_beat_error``) and its 4 KB rule are not among the properties.
+* The claim pointer is proved at 2 contexts with an 8-bit count and blocks
+  of up to 255 vectors only. The page ownership of ``jmd_apri`` has no SVA
+  twin in ``tb_formal_sva`` yet.
 * ``jmd_bmrg`` is covered through its merge network only. Its tree, frame
   schedule and path gather are not proved.
