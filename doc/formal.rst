@@ -1,7 +1,7 @@
 Juvisy-MUD formal verification
 ==============================
 
-Eight units hold the properties that random simulation is most likely to
+Nine units hold the properties that random simulation is most likely to
 miss. The FIFO must lose, duplicate and reorder nothing, the round-robin
 arbiter must grant one requester and serve every request in bounded time, and
 the page pool shared by ``jmd_ingress`` and ``jmd_egress`` must give each page
