@@ -72,6 +72,8 @@ int words_of(const Mode &m, int vectors) { return (vectors * m.llrs_per_vector()
 
 int min_reserve(const Mode &m) { return (words_of(m, 16) + 15) / 16 + 1; }
 
+uint32_t idle_apri_pages(int num_ctx) { return uint32_t(num_ctx * 128 / 16 - 6 * num_ctx) << 8; }
+
 long vectors_that_fit(const Mode &m, const std::vector<int> &lengths, int words) {
   long vectors = 0;
   for (int len : lengths)

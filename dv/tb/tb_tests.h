@@ -40,6 +40,9 @@ void expect_stat(Harness &h, bool ok, const std::string &what);
 int words_of(const jmd::Mode &m, int vectors);
 int min_reserve(const jmd::Mode &m);
 
+// POOLS[15:8] while no context holds a shared a priori page
+uint32_t idle_apri_pages(int num_ctx);
+
 // Vectors of a sequence of blocks that issue into `words` free egress words,
 // groups of 16 in order, up to the first group that does not fit
 long vectors_that_fit(const jmd::Mode &m, const std::vector<int> &lengths, int words);

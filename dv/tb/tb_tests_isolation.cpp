@@ -523,7 +523,7 @@ void test_iso_egress_align(Harness &h) {
     ctxs.push_back(c);
     modes.push_back(m);
   }
-  h.expect_reg(reg::kPools, (h.regs.read(reg::kPools) & 0xFF) | uint32_t(64 - reserves) << 16,
+  h.expect_reg(reg::kPools, (h.regs.read(reg::kPools) & 0xFF) | idle_apri_pages(h.num_ctx) | uint32_t(64 - reserves) << 16,
                "POOLS with every reserve at its minimum");
 
   // A one-vector block leaves the write pointer one or two words into a page,
@@ -576,7 +576,7 @@ void test_iso_egress_align(Harness &h) {
   // Every LLR must still arrive once the credits return
   for (int c : ctxs) h.dec.withhold[c] = false;
   h.finish_clean(ctxs);
-  h.expect_reg(reg::kPools, (h.regs.read(reg::kPools) & 0xFF) | uint32_t(64 - reserves) << 16, "POOLS at the end");
+  h.expect_reg(reg::kPools, (h.regs.read(reg::kPools) & 0xFF) | idle_apri_pages(h.num_ctx) | uint32_t(64 - reserves) << 16, "POOLS at the end");
   if (!wrong.empty())
     h.env.fail(std::to_string(wrong.size()) + " contexts did not fill their egress reserves with credits withheld, first " +
                wrong.front());
@@ -690,7 +690,7 @@ void test_iso_egr_rsv(Harness &h) {
   const int room = 64 - others;
   attempt(uint32_t(room + 1) | ceiling, false, "past the 64 pages of the pool");
   attempt(uint32_t(room) | ceiling, true, "up to the 64 pages of the pool");
-  h.expect_reg(reg::kPools, pools & 0xFF, "POOLS with every page in a reserve");
+  h.expect_reg(reg::kPools, (pools & 0xFF) | idle_apri_pages(h.num_ctx), "POOLS with every page in a reserve");
   attempt(uint32_t(need) | ceiling, true, "back to the minimum");
 
   // A write while running is ignored without an event
@@ -700,7 +700,7 @@ void test_iso_egr_rsv(Harness &h) {
   h.expect_reg(base + reg::kEvent, 0, "EVENT after an EGR_RSV write while running");
   for (int k = 0; k < 3; k++) h.send(c, h.env.uniform(20, 60), random_channel(h));
   h.finish_clean({c});
-  h.expect_reg(reg::kPools, (h.regs.read(reg::kPools) & 0xFF) | uint32_t(64 - others - need) << 16, "POOLS at the end");
+  h.expect_reg(reg::kPools, (h.regs.read(reg::kPools) & 0xFF) | idle_apri_pages(h.num_ctx) | uint32_t(64 - others - need) << 16, "POOLS at the end");
 }
 
 TestRegistration r_mixed16("iso_mixed16", test_iso_mixed16);

@@ -102,7 +102,7 @@ void test_ports_smp_markers(Harness &h) {
 void test_ports_smp_ceiling(Harness &h) {
   h.start();
   const int pool = h.num_ctx * 128 / 16 - 4 * h.num_ctx;
-  h.expect_reg(reg::kPools, uint32_t(pool) | uint32_t(64 - 3 * h.num_ctx) << 16, "POOLS after reset");
+  h.expect_reg(reg::kPools, uint32_t(pool) | idle_apri_pages(h.num_ctx) | uint32_t(64 - 3 * h.num_ctx) << 16, "POOLS after reset");
   const int a = 0, b = 1, c = 2;
   const std::vector<int> ctxs = {a, b, c};
   std::vector<int> ceiling(3);
@@ -167,7 +167,7 @@ void test_ports_smp_ceiling(Harness &h) {
   fill(a, cap_a, cap_a, "the reserve and its ceiling of shared pages");
   fill(b, cap_b, cap_b, "the reserve and its ceiling of shared pages");
   fill(c, cap_c_later + 40, cap_c, "the reserve and the " + std::to_string(free_c) + " shared pages left free");
-  h.expect_reg(reg::kPools, uint32_t(pool) | uint32_t(64 - 3 * h.num_ctx) << 16, "POOLS with the shared pool in use");
+  h.expect_reg(reg::kPools, uint32_t(pool) | idle_apri_pages(h.num_ctx) | uint32_t(64 - 3 * h.num_ctx) << 16, "POOLS with the shared pool in use");
 
   // A's vectors are read out. Its reserve is credited back and its shared pages go to C.
   held[a] = false;

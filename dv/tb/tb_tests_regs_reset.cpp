@@ -45,7 +45,7 @@ bool read_only_ctx(uint32_t offset) {
   switch (offset) {
     case reg::kCfgStatus: case reg::kCfgActive: case reg::kCfgActClamp: case reg::kRingCons: case reg::kCtxState:
     case reg::kFault: case reg::kStatVec: case reg::kStatBlk: case reg::kStatDrop: case reg::kStatProto:
-    case reg::kStatQr:
+    case reg::kStatQr: case reg::kStatAprDrop: case reg::kStatAprLen:
       return true;
     default:
       return false;
@@ -61,7 +61,7 @@ int ctx_of(const Harness &h, uint32_t addr) {
 
 bool mapped(const Harness &h, uint32_t addr) {
   if (addr < 0x100) return addr <= reg::kPools;
-  return ctx_of(h, addr) >= 0 && (addr - 0x100) % 0x80 <= reg::kStatClr;
+  return ctx_of(h, addr) >= 0 && (addr - 0x100) % 0x80 <= reg::kStatAprLen;
 }
 
 int smp_shared(const Harness &h) { return h.num_ctx * 128 / 16 - 4 * h.num_ctx; }
@@ -71,8 +71,8 @@ std::vector<int64_t> reset_image(const Harness &h) {
   std::vector<int64_t> image(kWords, 0);
   image[reg::kId / 4] = reg::kIdValue;
   image[reg::kCaps / 4] = uint32_t(b.num_ctx) | uint32_t(b.nr_max) << 8 | uint32_t(b.nt_max) << 16 |
-                          uint32_t(b.k_max) << 24;
-  image[reg::kPools / 4] = uint32_t(smp_shared(h)) | uint32_t(64 - 3 * h.num_ctx) << 16;
+                          uint32_t(b.k_max) << 24 | reg::kCapsApri;
+  image[reg::kPools / 4] = uint32_t(smp_shared(h)) | idle_apri_pages(h.num_ctx) | uint32_t(64 - 3 * h.num_ctx) << 16;
   for (int c = 0; c < h.num_ctx; c++) {
     auto at = [&](uint32_t offset) -> int64_t & { return image[reg::ctx(c, offset) / 4]; };
     at(reg::kCfg) = at(reg::kCfgActive) = 0x10000204;
@@ -82,6 +82,7 @@ std::vector<int64_t> reset_image(const Harness &h) {
     at(reg::kEgrRsv) = 3 | uint32_t((64 - 3 * h.num_ctx) / 2) << 16;
     at(reg::kRingSize) = 4;
     at(reg::kAxiLimit) = 2;
+    at(reg::kAprCeil) = (idle_apri_pages(h.num_ctx) >> 8) / 2;
     for (uint32_t off : {reg::kCfgCommit, reg::kCtxCmd, reg::kStatClr}) at(off) = kSkip;
   }
   return image;
@@ -93,7 +94,8 @@ std::string reg_name(const Harness &h, uint32_t addr) {
                                 "WEIGHT",    "RATE",      "SMP_CEIL",   "EGR_RSV",      "RING_BASE_LO", "RING_BASE_HI",
                                 "RING_SIZE", "RING_PROD", "RING_CONS",  "AXI_LIMIT",    "CTX_CMD",    "CTX_STATE",
                                 "FAULT",     "EVENT",     "EVENT_EN",   "STAT_VEC",     "STAT_BLK",   "STAT_DROP",
-                                "STAT_PROTO", "STAT_QR",  "STAT_CLR"};
+                                "STAT_PROTO", "STAT_QR",  "STAT_CLR",   "APR_CEIL",     "STAT_APR_DROP",
+                                "STAT_APR_LEN"};
   if (!mapped(h, addr)) return "unmapped " + hex(addr);
   if (addr < 0x100) return global[addr / 4];
   return ctx_name(ctx_of(h, addr)) + " " + local[((addr - 0x100) % 0x80) / 4];
@@ -164,6 +166,7 @@ void test_regs_map(Harness &h) {
       {reg::kRingProd, 0xFFFF, [](int c) { return uint32_t(0x100 + c); }},
       {reg::kAxiLimit, 0xF, [](int c) { return uint32_t(c % 8 + 1); }},
       {reg::kEventEn, 0x7F, [](int c) { return uint32_t(5 * c + 1) & 0x7F; }},
+      {reg::kAprCeil, 0xFF, [](int c) { return uint32_t(c + 2); }},
   };
   int reserve_sum = 0;
   for (int c = 0; c < n; c++) {
@@ -177,7 +180,7 @@ void test_regs_map(Harness &h) {
   h.regs.post_write(reg::kCtrl, 0xFFFFFFFF);
   image[reg::kCtrl / 4] = 1;
   image[reg::kStatus / 4] = 1;
-  image[reg::kPools / 4] = uint32_t(smp_shared(h)) | uint32_t(64 - reserve_sum) << 16;
+  image[reg::kPools / 4] = uint32_t(smp_shared(h)) | idle_apri_pages(h.num_ctx) | uint32_t(64 - reserve_sum) << 16;
   h.regs.wait_idle();
   sweep(h, f, image, "after every context's bank was written with ones outside the fields");
   h.regs.write(reg::kCtrl, 0);

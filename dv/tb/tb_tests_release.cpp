@@ -151,7 +151,7 @@ void test_rel_desc_err(Harness &h) {
   const int victim = 1;
   VictimRun run(h, victim, [&](int) { return setup_of(random_mode(h)); });
 
-  const char *names[4] = {"length 0", "address not a multiple of 16", "bits 63:40 set", "bits 127:80 set"};
+  const char *names[4] = {"length 0", "address not a multiple of 16", "bits 63:40 set", "bits 127:81 set"};
   for (int kind = 0; kind < 4; kind++) {
     // Two good blocks first, then the bad descriptor with a good one behind it
     for (int k = 0; k < 2; k++) h.send(victim, h.env.uniform(10, 40), random_channel(h));
@@ -171,7 +171,10 @@ void test_rel_desc_err(Harness &h) {
         break;
       default:
         raw = descriptor_bytes(channel, 20);
-        raw[10 + h.env.uniform(0, 5)] |= uint8_t(1 << h.env.uniform(0, 7));
+        {
+          const int bit = h.env.uniform(81, 127);
+          raw[bit / 8] |= uint8_t(1 << (bit % 8));
+        }
         break;
     }
     h.sb.allow_drop(victim);
@@ -322,7 +325,7 @@ void test_rel_smp_space(Harness &h) {
   h.start();
   const int shared = h.num_ctx * 128 / 16 - 4 * h.num_ctx;
   const int a = 0, b = 1;
-  h.expect_reg(reg::kPools, uint32_t(shared) | uint32_t(64 - 3 * h.num_ctx) << 16, "POOLS after reset");
+  h.expect_reg(reg::kPools, uint32_t(shared) | idle_apri_pages(h.num_ctx) | uint32_t(64 - 3 * h.num_ctx) << 16, "POOLS after reset");
 
   // Nothing is read out while the descriptors are held back
   for (int c : {a, b}) {
@@ -349,7 +352,7 @@ void test_rel_smp_space(Harness &h) {
     h.env.fail(ctx_name(a) + ": granted " + std::to_string(h.chan.credit_total[a]) + " credits, expected the reserve and " +
                std::to_string(shared) + " shared pages, " + std::to_string(cap_a));
   // POOLS[7:0] gives the size of the shared pool, which does not change here
-  h.expect_reg(reg::kPools, uint32_t(shared) | uint32_t(64 - 3 * h.num_ctx) << 16, "POOLS with every shared sample page held");
+  h.expect_reg(reg::kPools, uint32_t(shared) | idle_apri_pages(h.num_ctx) | uint32_t(64 - 3 * h.num_ctx) << 16, "POOLS with every shared sample page held");
 
   // B gets its reserve and no shared page
   h.chan.hold[b] = false;

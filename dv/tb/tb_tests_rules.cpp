@@ -112,8 +112,8 @@ void test_rules_regs(Harness &h) {
   const jmd::Build &b = h.build;
   const int n = h.num_ctx;
   const uint32_t caps = uint32_t(b.num_ctx) | uint32_t(b.nr_max) << 8 | uint32_t(b.nt_max) << 16 |
-                        uint32_t(b.k_max) << 24;
-  const uint32_t pools = uint32_t(n * 128 / 16 - 4 * n) | uint32_t(64 - 3 * n) << 16;
+                        uint32_t(b.k_max) << 24 | reg::kCapsApri;
+  const uint32_t pools = uint32_t(n * 128 / 16 - 4 * n) | idle_apri_pages(n) | uint32_t(64 - 3 * n) << 16;
 
   // Global registers
   for (uint32_t byte = 0; byte < 4; byte++) {
@@ -235,7 +235,7 @@ void test_rules_regs(Harness &h) {
 
   std::vector<uint32_t> unmapped = {0x019, 0x01B, 0x0FD, 0x0FF};
   for (int c : {0, n - 1})
-    for (uint32_t off : {0x6Du, 0x6Fu, 0x72u, 0x7Du, 0x7Fu}) unmapped.push_back(reg::ctx(c, off));
+    for (uint32_t off : {0x79u, 0x7Au, 0x7Bu, 0x7Du, 0x7Fu}) unmapped.push_back(reg::ctx(c, off));
   const uint32_t end = 0x100 + 0x80 * uint32_t(n);
   for (uint32_t a : {end, end + 1, end + 2, end + 3, 0xFFDu, 0xFFFu})
     if (a < 0x1000) unmapped.push_back(a);
@@ -346,7 +346,7 @@ void test_rules_ceilings(Harness &h) {
   d.check(h.chan.credit_total[none] == cap_none, ctx_name(none) + " SMP_CEIL 0: " +
                                                      std::to_string(h.chan.credit_total[none]) +
                                                      " credits granted, expected the reserve alone (64)");
-  d.expect(reg::kPools, uint32_t(pool) | uint32_t(64 - 3 * h.num_ctx) << 16, "POOLS with the shared pool in use");
+  d.expect(reg::kPools, uint32_t(pool) | idle_apri_pages(h.num_ctx) | uint32_t(64 - 3 * h.num_ctx) << 16, "POOLS with the shared pool in use");
 
   auto toggle = toggle_withhold(h, ctxs);
   for (int c : ctxs) {

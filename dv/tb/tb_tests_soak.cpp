@@ -765,7 +765,7 @@ void Soak::final_phase() {
   int reserves = 0;
   for (int c : all) reserves += int(h.regs.read(reg::ctx(c, reg::kEgrRsv)) & 0xFF);
   const uint32_t pools = h.regs.read(reg::kPools);
-  const uint32_t want = (pools0 & 0xFF) | uint32_t(64 - reserves) << 16;
+  const uint32_t want = (pools0 & 0xFF) | idle_apri_pages(h.num_ctx) | uint32_t(64 - reserves) << 16;
   if (pools != want) env.fail("POOLS " + hex(pools) + " with every context disabled, expected " + hex(want));
   h.expect_reg(reg::kIrqStatus, 0, "IRQ_STATUS at the end");
   if (env.ports().irq) env.fail("o_irq high at the end");

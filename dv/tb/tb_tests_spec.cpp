@@ -383,7 +383,7 @@ void test_spec_desc_bits(Harness &h) {
   // Bit numbers of the 128-bit descriptor, with 128 + n for address bit n
   std::vector<int> bits;
   for (int n = 40; n < 64; n++) bits.push_back(n);
-  for (int n = 80; n < 128; n++) bits.push_back(n);
+  for (int n = 81; n < 128; n++) bits.push_back(n);
   for (int n = 0; n < 4; n++) bits.push_back(128 + n);
 
   Findings f{h, {}};
