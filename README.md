@@ -47,6 +47,13 @@ RTL is hand-written SystemVerilog for ASAP7.
   counted in pages, downstream credits and an abort on context reset.
 - Context enable, drain and reset while the other contexts run, epochs that
   discard stale work, statistics, W1C events and one interrupt.
+- A priori LLR input for iterative detection and decoding: a 128-bit
+  AXI4-Stream with TKEEP and per-context credits, a 64 KB a priori SRAM in
+  pages with a reserve per context and a shared ceiling, a priori blocks
+  paired in order with the blocks whose descriptor has the A PRIORI flag, and
+  extrinsic LLRs from the final list re-sorted by its a posteriori metric. A
+  block without the flag is detected exactly as before, and a decoder that
+  withholds a priori LLRs stalls only its own context.
 
 ## Documents
 
@@ -97,6 +104,7 @@ measured). Other targets:
 | --- | --- |
 | `make test-<name>` | one test, for example `test-top-modes` or `test-sched` |
 | `make accuracy` | SER sweep of the bit-exact against the double model (about 5 minutes) |
+| `make accuracy-apriori` | extrinsic mutual information of both models with Gaussian a priori LLRs (about 2 minutes) |
 | `make mutants` | runs the mutant table |
 | `make synth` | synthesis and slow-corner timing of every unit of the full build |
 | `make syn-stage` | synthesis and slow-corner timing of one level stage |
@@ -146,6 +154,10 @@ vector completions), the test says so in its output.
 | the same with the 15 other contexts backlogged | 400 cycles | 348 cycles worst over all 983 groups of the 16 contexts, seed 1 | `test-top-iso_latency_loaded` |
 | sorted QR, 16 x 8 with write-back | 384 cycles | 351 cycles worst | `test-sqrd-full` |
 | level stage latency (lvl and bmrg) | 18 cycles | 16 cycles (15 in the reduced build) | `test-lvl` |
+| sustained rate, all 16 contexts flagged with a priori LLRs supplied, Nt 8, 64QAM, beats of three contexts in every frame | 4 cycles per vector | 4.000 cycles per vector over 2,534 to 2,550 vectors, seeds 1 to 3 (from LLR vector completions) | `test-top-apri_rate16` |
+| rate of the other 15 contexts while one decoder withholds a priori LLRs | 4 cycles per vector | 4.000 cycles per vector, seeds 1 to 3 | `test-top-apri_withhold` |
+| group issue to last LLR beat, K 16, with a priori LLRs, alone and with the other contexts flagged and backlogged | 400 cycles | 350 cycles alone, 350 cycles loaded over 788 groups | `test-top-apri_latency`, `test-top-apri_latency_loaded` |
+| extrinsic mutual information of the bit-exact against the double model, Gaussian a priori LLRs of I_A 0, 0.5 and 0.9, 8 x 16, 64QAM, K 16, SNR of SER 1e-2, both channels | 0.02 bit | 0.00015 bit worst (LLR scale 16), 0.00005 bit (LLR scale 64) | `accuracy-apriori` |
 | fixed-point SER gap at SER 1e-2, 8 x 16, 64QAM, K 16, i.i.d. Rayleigh | 0.2 dB | 0.001 dB | `accuracy` |
 | the same on the coupled-beam channel of `doc/model.rst` | 0.2 dB | 0.001 dB | `accuracy` |
 | RTL line and branch coverage, top-level tests, and the test plan's cover points | 90%, every point | 98.98% lines, 99.12% branches, 9 of 9 points and 63 of 63 mode bins | `coverage` |
