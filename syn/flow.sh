@@ -1,8 +1,8 @@
 #!/usr/bin/env bash
 # Runs one design through the OpenROAD flow with syn/config.mk.
 # usage, from the repository root:
-#   syn/flow.sh synth|sta|layout|whole WORK DESIGN LIST.f [PARAMS] [BLACKBOXES]
-#   syn/flow.sh wire WORK DESIGN LIST.f LAYOUT
+#   syn/flow.sh synth|sta|layout|connect WORK DESIGN LIST.f [PARAMS] [BLACKBOXES]
+#   syn/flow.sh routed WORK DESIGN LIST.f
 set -euo pipefail
 
 mode=$1
@@ -30,7 +30,7 @@ done
 # The flow does not track the config or the SDC, so every run starts afresh.
 mkdir -p "$work"
 work=$(cd "$work" && pwd)
-if [[ $mode == synth || $mode == layout ]]; then
+if [[ $mode == synth || $mode == layout || $mode == connect ]]; then
   rm -rf "$work"/{logs,objects,reports,results} "$work"/*.log
 fi
 files=$("$syn_dir/flist.sh" files "$list") || fail "sources incomplete"
@@ -62,41 +62,39 @@ timing() {
     || fail "OpenSTA failed, see $work/sta.log"
 }
 
-# Both corners on a stitched netlist, WORK/DESIGN.v. syn/top_sta.tcl gives
-# the verdict, and the run also fails on a missing or unreadable result line.
-whole_timing() {
-  local wc_libs bc_libs lib check line slack status=0
-  local whole_netlist=$work/$design.v log=$work/top_sta.log
+# Both corners on the stitched routed netlist WORK/DESIGN.v, whose parts and
+# their parasitics WORK/DESIGN.parts lists. syn/top_sta.tcl gives the
+# verdict. The run also fails on a missing result line and on any warning
+# that does not come from reading the libraries (a line of a Liberty file, or
+# an arc that one corner lacks), such as a SPEF line that names no net or
+# pin of the netlist.
+routed_timing() {
+  local wc_libs bc_libs lib check line warnings status=0
+  local netlist=$work/$design.v parts=$work/$design.parts log=$work/top_sta.log
   wc_libs=$(flow print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
   bc_libs=$(flow print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')
   [[ -n $wc_libs && -n $bc_libs ]] || fail "no corner libraries"
   for lib in $wc_libs $bc_libs; do
     [[ -f $lib ]] || fail "$lib missing"
   done
-  [[ -f $whole_netlist ]] || fail "$whole_netlist missing"
-  JMD_WC_LIBS="$wc_libs" JMD_BC_LIBS="$bc_libs" JMD_NETLIST=$whole_netlist JMD_DESIGN=$design \
-    JMD_SDC=$syn_dir/constraint.sdc \
+  [[ -f $netlist ]] || fail "$netlist missing"
+  [[ -f $parts ]] || fail "$parts missing"
+  JMD_WC_LIBS="$wc_libs" JMD_BC_LIBS="$bc_libs" JMD_NETLIST=$netlist JMD_PARTS=$parts \
+    JMD_DESIGN=$design JMD_SDC=$syn_dir/constraint.sdc \
     sta -no_init -no_splash -exit "$syn_dir/top_sta.tcl" > "$log" 2>&1 \
     || fail "OpenSTA failed, see $log"
-  for check in "wire margin" "further crossing" "hold budget" "setup all" "setup crossing" \
-    "hold all" "hold crossing"; do
+  warnings=$(grep -E "^(Warning|Error)" "$log" | grep -v -E "\.lib(\.gz)? line [0-9]+|^Warning 1111: cell " || true)
+  if [[ -n $warnings ]]; then
+    printf '%s\n' "$warnings" | sed -n 1,5p >&2
+    echo "error: $(printf '%s\n' "$warnings" | wc -l) warnings in $log" >&2
+    status=1
+  fi
+  for check in "parts" "part instances" "wire between parts" "boundary nets" \
+    "setup all" "setup crossing" "hold all" "hold crossing" \
+    "setup failing endpoints" "hold failing endpoints"; do
     line=$(grep -m 1 "^$check: " "$log") || { echo "error: no $check line in $log" >&2; status=1; continue; }
     echo "$line"
-    slack=${line#"$check: "}
-    slack=${slack%% *}
-    # A netlist of one part has no crossing path
-    if [[ $check == *crossing && $slack == none ]]; then
-      continue
-    fi
-    if [[ ! $slack =~ ^-?[0-9]+\.[0-9]+$ ]]; then
-      echo "error: no figure in the $check line" >&2
-      status=1
-    fi
   done
-  for check in "setup all charged" "hold crossing failures" "hold failures left to the layouts"; do
-    grep -q "^$check: " "$log" || { echo "error: no $check line in $log" >&2; status=1; }
-  done
-  grep -E "^(setup (all|crossing|through [0-9]+) charged|hold crossing failures|hold earliest launch|hold failures left to the layouts): " "$log" || true
   line=$(grep -m 1 "^result: " "$log") || { echo "error: no result line in $log" >&2; status=1; }
   echo "$line"
   [[ $line == "result: pass" ]] || status=1
@@ -113,29 +111,20 @@ case $mode in
     timing
     ;;
 
-  whole)
-    whole_timing
+  # Synthesis alone, for a unit that only connects its children. Without a
+  # flip-flop the SDC has no reference for its port delays, so it is not timed.
+  connect)
+    flow "$netlist" > "$work/flow.log" 2>&1 || fail "synthesis failed, see $work/flow.log"
+    ;;
+
+  routed)
+    routed_timing
     ;;
 
   layout)
     flow finish > "$work/flow.log" 2>&1 || fail "flow failed, see $work/flow.log"
     flow run RUN_SCRIPT="$syn_dir/layout_check.tcl" RUN_LOG_NAME_STEM=check \
       > "$work/check.log" 2>&1 || fail "layout check failed, see $work/check.log"
-    ;;
-
-  # Wire delay on the port paths of the finished layout in folder LAYOUT,
-  # which is only read. The log and the flow's own files go to WORK.
-  wire)
-    layout=$params
-    rm -f "$work/wire.log"
-    [[ -n $layout && -f $layout/check.log ]] || fail "no finished layout in '$layout'"
-    results=$(cd "$layout" && pwd)/results/asap7/$design/base
-    for file in 6_final.odb 6_final.sdc 6_final.spef; do
-      [[ -f $results/$file ]] || fail "$results/$file missing"
-    done
-    flow run RUN_SCRIPT="$syn_dir/wire_share.tcl" RUN_LOG_NAME_STEM=wire RESULTS_DIR="$results" \
-      > "$work/wire.log" 2>&1 || fail "wire share failed, see $work/wire.log"
-    ! grep -q "STA-1555" "$work/wire.log" || fail "a library of the bare scene is missing, see $work/wire.log"
     ;;
 
   *)

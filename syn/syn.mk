@@ -44,6 +44,16 @@ SYN_MODULE_jmd_chst_row_upper := jmd_chst_row_store
 SYN_PARAMS_reduced_jmd_chst_row_lower := FIRST_STAGE 0 STAGES 4
 SYN_PARAMS_reduced_jmd_chst_row_upper := FIRST_STAGE 4 STAGES 4
 
+# jmd_lvl_cancel and jmd_bmrg change their ports with STAGE, so level stages
+# 0 to 6 get a layout of their own (jmd_bmrg_stage3 for example). Stage 7
+# uses pnr-jmd_lvl_cancel and pnr-jmd_bmrg.
+SYN_LOWER_STAGES := 0 1 2 3 4 5 6
+SYN_STAGE_INSTANCES := $(foreach stage,$(SYN_LOWER_STAGES),jmd_lvl_cancel_stage$(stage) jmd_bmrg_stage$(stage))
+SYN_INSTANCES += $(SYN_STAGE_INSTANCES)
+$(foreach stage,$(SYN_LOWER_STAGES),$(foreach module,jmd_lvl_cancel jmd_bmrg, \
+	$(eval SYN_MODULE_$(module)_stage$(stage) := $(module)) \
+	$(eval SYN_PARAMS_reduced_$(module)_stage$(stage) := STAGE $(stage))))
+
 # Units and parts laid out from the reduced build. A unit of more than 40,000
 # cells in the reduced build is laid out as its parts instead: jmd_chst
 # (about 45,000 cells), jmd_egress (46,000), jmd_level (64,000), jmd_rot
@@ -55,12 +65,12 @@ SYN_PNR_UNITS ?= jmd_ctx jmd_csr jmd_sched jmd_soft jmd_jobq jmd_ingress \
 	jmd_chst_control jmd_chst_qh_store jmd_chst_row_lower jmd_chst_row_upper jmd_chst_soft_store \
 	jmd_egress_rsv jmd_egress_chain jmd_egress_store jmd_page_pool jmd_egress_pack jmd_egress_out \
 	jmd_rot_operand jmd_cmul jmd_rot_sum \
-	jmd_lvl_cancel jmd_lvl_enumerate jmd_lvl_metric jmd_bmrg \
+	jmd_lvl_cancel jmd_lvl_enumerate jmd_lvl_metric jmd_bmrg $(SYN_STAGE_INSTANCES) \
 	jmd_rsqrt jmd_sqrd_scalar jmd_sqrd_ctrl jmd_sqrd_lane jmd_sqrd_tree jmd_sqrd_wb jmd_sqrd_load \
 	jmd_sqrd_job jmd_sqrd_tag jmd_sqrd_matrix jmd_sqrd_operand jmd_sqrd_accum jmd_sqrd_result
 
-.PHONY: synth synth-report syn-stage pnr pnr-report wire-share synth-reduced stitch-reduced \
-	sta-reduced gate-reset gate-reset-top gate-smoke
+.PHONY: synth synth-report syn-stage pnr pnr-report synth-reduced stitch-reduced synth-connect \
+	stitch-routed sta-reduced gate-reset gate-reset-top gate-smoke
 
 # Full build: every unit, the level stage and the glue, then the table
 # The report waits for every unit, so it runs after them rather than beside them
@@ -95,24 +105,6 @@ pnr-report: FORCE
 
 $(SYN_UNITS:%=pnr-%) $(SYN_PARTS:%=pnr-%): pnr-%: FORCE
 	syn/flow.sh layout $(SYN_WORK)/pnr-$* $* rtl/jmd_reduced.f "$(SYN_PARAMS_reduced_$*)"
-
-# Wire delay on the worst port paths of each finished layout, at WC
-# SYN_LAYOUT_WORK is the folder that holds the pnr-<part> folders. They are
-# only read, so the layouts of another build can be measured from this one.
-# Each run loads a whole layout, so they go SYN_JOBS at a time.
-# SYN_WIRE_PARTS can name fewer parts while layouts are missing.
-SYN_LAYOUT_WORK ?= $(SYN_WORK)
-SYN_WIRE_PARTS ?= $(SYN_PNR_UNITS)
-
-wire-share: FORCE
-	status=0; \
-	$(MAKE) --no-print-directory -k JOBS=$(SYN_JOBS) $(SYN_WIRE_PARTS:%=wire-share-%) || status=1; \
-	syn/report.sh wire $(SYN_WIRE_PARTS:%=$(SYN_WORK)/wire-%) || status=1; \
-	exit $$status
-
-$(SYN_PNR_UNITS:%=wire-share-%): wire-share-%: FORCE
-	syn/flow.sh wire $(SYN_WORK)/wire-$* $(or $(SYN_MODULE_$*),$*) rtl/jmd_reduced.f \
-		$(SYN_LAYOUT_WORK)/pnr-$*
 
 $(SYN_UNITS:%=synth-reduced-%) $(SYN_PARTS:%=synth-reduced-%): synth-reduced-%: FORCE
 	syn/flow.sh synth $(SYN_WORK)/reduced-$* $* rtl/jmd_reduced.f "$(SYN_PARAMS_reduced_$*)"
@@ -171,12 +163,59 @@ $(SYN_REDUCED_NETLIST):
 	@echo "error: $@ missing, run make synth-reduced" >&2
 	@exit 1
 
-# Timing of the stitched netlist as a whole
-# Setup at WC and hold at BC on every path, whatever parts and units it
-# crosses, with one margin for the wires that the netlist does not have
-# (syn/top_sta.tcl).
-sta-reduced: $(SYN_REDUCED_NETLIST)
-	syn/flow.sh whole $(SYN_WORK)/reduced-top jmd_top rtl/jmd_reduced.f
+# Timing of the reduced build from its routed parts
+# The glue of jmd_top and the units that only connect parts (jmd_chst,
+# jmd_egress, jmd_rot, jmd_sqrd, jmd_sqrd_dp, and jmd_level and jmd_lvl at
+# each stage) keep their hierarchy. Each is synthesized with every part and
+# every other connecting unit as a black box, and syn/gate/stitch.py fills
+# the black boxes with these netlists and with the final netlist of each
+# part's layout, matched by module and parameters. syn/top_sta.tcl reads the
+# parasitics of each layout onto every instance of the part.
+# SYN_LAYOUT_WORK is the folder that holds the pnr-<part> folders. They are
+# only read, so the layouts of another build can be timed from this one.
+# SYN_STA_TOP names a smaller top for a trial, such as jmd_level_stage7, and
+# then only the parts below it need a layout.
+SYN_LAYOUT_WORK ?= $(SYN_WORK)
+SYN_STA_TOP ?= glue
+SYN_STA_WORK = $(SYN_WORK)/sta-$(SYN_STA_TOP)
+SYN_CONNECT_MODULES := jmd_top jmd_chst jmd_egress jmd_rot jmd_sqrd jmd_sqrd_dp jmd_level jmd_lvl
+SYN_CONNECT := glue jmd_chst jmd_egress jmd_rot jmd_sqrd jmd_sqrd_dp \
+	$(SYN_REDUCED_STAGES:%=jmd_level_stage%) $(SYN_REDUCED_STAGES:%=jmd_lvl_stage%)
+SYN_MODULE_glue := jmd_top
+$(foreach stage,$(SYN_REDUCED_STAGES),$(foreach module,jmd_level jmd_lvl, \
+	$(eval SYN_MODULE_$(module)_stage$(stage) := $(module)) \
+	$(eval SYN_PARAMS_reduced_$(module)_stage$(stage) := STAGE $(stage))))
+
+syn_module = $(or $(SYN_MODULE_$(1)),$(1))
+SYN_PART_MODULES = $(sort $(foreach part,$(SYN_PNR_UNITS),$(call syn_module,$(part))))
+syn_connect_netlist = $(SYN_WORK)/connect-$(1)/results/asap7/$(call syn_module,$(1))/base/1_2_yosys.v
+syn_layout_netlist = $(SYN_LAYOUT_WORK)/pnr-$(1)/results/asap7/$(call syn_module,$(1))/base/6_final.v
+
+$(SYN_CONNECT:%=synth-connect-%): synth-connect-%: FORCE
+	syn/flow.sh connect $(SYN_WORK)/connect-$* $(call syn_module,$*) rtl/jmd_reduced.f \
+		"$(SYN_PARAMS_reduced_$*)" \
+		"$(filter-out $(call syn_module,$*) jmd_top,$(SYN_PART_MODULES) $(SYN_CONNECT_MODULES))"
+
+synth-connect: FORCE
+	$(MAKE) --no-print-directory JOBS=$(SYN_JOBS) $(SYN_CONNECT:%=synth-connect-%)
+
+# A trial top leaves parts out, so only the full top must use every layout
+stitch-routed: FORCE
+	mkdir -p $(SYN_STA_WORK)
+	syn/gate/stitch.py --root $(SYN_STA_TOP) \
+		$(if $(filter glue,$(SYN_STA_TOP)),--top rtl/jmd_top.sv,--partial) \
+		--black-boxes "$(SYN_PART_MODULES) $(SYN_CONNECT_MODULES)" \
+		$(foreach name,$(SYN_CONNECT),--connect $(name) $(call syn_module,$(name)) \
+			$(call syn_connect_netlist,$(name)) "$(SYN_PARAMS_reduced_$(name))") \
+		$(foreach part,$(SYN_PNR_UNITS),--part $(part) $(call syn_module,$(part)) \
+			$(call syn_layout_netlist,$(part)) "$(SYN_PARAMS_reduced_$(part))") \
+		-o $(SYN_STA_WORK)/$(call syn_module,$(SYN_STA_TOP)).v
+
+# Setup at WC and hold at BC on every path, with the SDC's wire budget on
+# every net between parts (syn/top_sta.tcl)
+sta-reduced: synth-connect
+	$(MAKE) --no-print-directory stitch-routed
+	syn/flow.sh routed $(SYN_STA_WORK) $(call syn_module,$(SYN_STA_TOP)) rtl/jmd_reduced.f
 
 # Gate-level checks
 # The platform's cell models and the macro models of rtl/asap7 stand in for

@@ -1,5 +1,10 @@
 #!/usr/bin/env python3
-"""Joins the glue, unit and level stage netlists of jmd_top into one netlist."""
+"""Joins the netlists of the parts of jmd_top into one netlist.
+
+The synthesized build fills the glue with unit and level stage netlists. The
+routed build (--root) fills connecting units, level by level, with the final
+netlists of the part layouts.
+"""
 import argparse
 import os
 import re
@@ -211,15 +216,229 @@ def rewrite_glue(glue, parts):
     return lines, used
 
 
+
+def parameter_value(text):
+    """Integer value of a parameter as Yosys writes it, or the text itself."""
+    text = text.strip()
+    number = re.fullmatch(r"(\d+)?'([sS]?)([bBoOdDhH])([0-9a-fA-F_]+)", text)
+    if number:
+        width, signed, base, digits = number.groups()
+        value = int(digits.replace("_", ""), {"b": 2, "o": 8, "d": 10, "h": 16}[base.lower()])
+        if signed and width and value >= 1 << (int(width) - 1):
+            value -= 1 << int(width)
+        return value
+    if re.fullmatch(r"-?\d+", text):
+        return int(text)
+    return text
+
+
+class Netlist:
+    """One netlist that make names: a connecting unit or a part layout."""
+
+    def __init__(self, kind, name, module, path, params):
+        self.kind = kind
+        self.name = name
+        self.module = module
+        self.path = path
+        words = params.split()
+        if len(words) % 2:
+            fail(f"{name}: parameters '{params}' are not name and value pairs")
+        self.params = {key: parameter_value(value) for key, value in zip(words[::2], words[1::2])}
+        self.loaded = None
+        self.instances = []
+        self.instance_params = None
+
+    def load(self):
+        if self.loaded is None:
+            if not os.path.isfile(self.path):
+                fail(f"{self.kind} {self.name}: {self.path} missing")
+            modules = read_modules(self.path)
+            if len(modules) != 1 or modules[0].name != self.module:
+                fail(f"{self.path}: expected module {self.module} alone, found "
+                     f"{', '.join(m.name for m in modules)}")
+            self.loaded = modules[0]
+        return self.loaded
+
+
+def read_instance(lines_in, line, where):
+    """Type, name, parameters and connection lines of one instance from its first line."""
+    instance = INSTANCE.match(line)
+    kind = instance.group(1)
+    parameters = {}
+    if instance.group(2) == "#(":
+        for line in lines_in:
+            parameter = re.match(r"\s*\.(\w+)\((.*)\),?\s*$", line)
+            if parameter:
+                parameters[parameter.group(1)] = parameter_value(parameter.group(2))
+                continue
+            header = re.match(r"\s*\)\s*(\\\S+|[A-Za-z_][\w$]*)\s*\(\s*$", line)
+            if not header:
+                fail(f"{where}: cannot read the parameters of a {kind} instance at '{line.strip()}'")
+            name = header.group(1)
+            break
+    else:
+        name = instance.group(3)
+    connections = []
+    for line in lines_in:
+        if re.match(r"\s*\);", line):
+            break
+        connections.append(line)
+    return kind, name, parameters, connections
+
+
+def check_connections(parent, child, name, connections):
+    """Every connection of an instance names a port of the child with its width."""
+    connected = set()
+    for line in connections:
+        connection = CONNECTION.match(line)
+        if not connection:
+            fail(f"{parent.path}: cannot read a connection of {name} at '{line.strip()[:60]}'")
+        port, expression = connection.groups()
+        if port not in child.direction:
+            fail(f"{parent.path}: {name} connects {port}, which {child.path} does not have")
+        width = expression_width(expression, parent, f"{parent.name} {name}.{port}")
+        if width != child.width[port]:
+            fail(f"{parent.path}: {name}.{port} is {width} bits wide, {child.path} has {child.width[port]}")
+        connected.add(port)
+    open_ports = [port for port in child.ports if port not in connected and child.direction[port] == "input"]
+    if open_ports:
+        fail(f"{parent.path}: inputs {', '.join(open_ports[:5])} of {name} are not connected")
+
+
+def stitch_routed(args):
+    """Fills the connecting units from the root down and writes the netlist and its parts table."""
+    netlists = {}
+    for kind, entries in (("connect", args.connect), ("part", args.part)):
+        for name, module, path, params in entries:
+            if name in netlists:
+                fail(f"{name} is given twice")
+            netlists[name] = Netlist(kind, name, module, path, params)
+    if args.root not in netlists or netlists[args.root].kind != "connect":
+        fail(f"root {args.root} is not a connecting unit")
+    modules = set(args.black_boxes.split()) | {netlist.module for netlist in netlists.values()}
+
+    # Each black box goes to the one netlist of its module whose parameters
+    # it carries. Instances that share a netlist must agree on every
+    # parameter, so that one layout can stand for all of them.
+    def resolve(kind, parameters, where):
+        found = [netlist for netlist in netlists.values() if netlist.module == kind
+                 and all(parameters.get(key) == value for key, value in netlist.params.items())]
+        if len(found) != 1:
+            names = ", ".join(netlist.name for netlist in found) or "none"
+            fail(f"{where}: {kind} with {parameters} matches {names}, expected exactly one netlist")
+        netlist = found[0]
+        if netlist.instance_params is None:
+            netlist.instance_params = parameters
+        elif netlist.instance_params != parameters:
+            differences = sorted(key for key in set(parameters) | set(netlist.instance_params)
+                                 if parameters.get(key) != netlist.instance_params.get(key))
+            fail(f"{where}: {kind} differs from the other instances of {netlist.name} in {differences}")
+        return netlist
+
+    order = []
+    pending = [netlists[args.root]]
+    netlists[args.root].instances.append(args.root)
+    rewritten = {}
+    while pending:
+        unit = pending.pop(0)
+        module = unit.load()
+        order.append(unit)
+        lines = []
+        lines_in = iter(module.lines)
+        for line in lines_in:
+            instance = INSTANCE.match(line)
+            if not instance or instance.group(1) not in modules:
+                lines.append(line)
+                continue
+            kind, name, parameters, connections = read_instance(lines_in, line, unit.path)
+            child = resolve(kind, parameters, f"{unit.name} {name}")
+            check_connections(module, child.load(), name, connections)
+            if not child.instances:
+                if child.kind == "connect":
+                    pending.append(child)
+                else:
+                    order.append(child)
+            child.instances.append(f"{unit.name}/{name}")
+            lines.append(f"  {child.name} {name} (\n")
+            lines.extend(connections)
+            lines.append("  );\n")
+        rewritten[unit.name] = lines
+
+    # Top ports as in the RTL
+    root = netlists[args.root].load()
+    if args.top:
+        expected = rtl_ports(args.top)
+        found = [(root.direction[port], port) for port in root.ports]
+        if found != expected:
+            fail(f"{root.name} ports differ from {args.top}: {len(expected)} in the RTL, "
+                 f"{len(found)} in {root.path}")
+
+    parts = [netlist for netlist in order if netlist.kind == "part"]
+    unused = sorted(name for name, netlist in netlists.items() if netlist.kind == "part" and not netlist.instances)
+    if unused and not args.partial:
+        fail(f"parts {', '.join(unused)} are not instantiated")
+
+    # The layouts write their parasitics next to their netlists
+    for part in parts:
+        spef = os.path.splitext(part.path)[0] + ".spef"
+        if not os.path.isfile(spef):
+            fail(f"part {part.name}: {spef} missing")
+        part.spef = spef
+
+    partial = f"{args.output}.partial"
+    with open(partial, "w") as out:
+        out.write(f"// Generated by syn/gate/stitch.py from the connecting units below {args.root} "
+                  "and the routed parts\n")
+        for netlist in order:
+            if netlist.kind == "connect":
+                name = root.name if netlist.name == args.root else netlist.name
+                lines = rewritten[netlist.name]
+            else:
+                name = netlist.name
+                lines = netlist.load().lines
+            header = MODULE.match(lines[0])
+            out.write(f"{lines[0][:header.start(1)]}{name}{lines[0][header.end(1):]}")
+            out.writelines(lines[1:])
+    os.replace(partial, args.output)
+
+    table = os.path.splitext(args.output)[0] + ".parts"
+    with open(f"{table}.partial", "w") as out:
+        for part in parts:
+            out.write(f"{part.name} {len(part.instances)} {part.spef}\n")
+    os.replace(f"{table}.partial", table)
+
+    units = [netlist for netlist in order if netlist.kind == "connect"]
+    print(f"stitch: {root.name} from {len(units)} connecting units and {len(parts)} parts "
+          f"({sum(len(part.instances) for part in parts)} instances), written to {args.output}")
+    for part in parts:
+        print(f"stitch: part {part.name}: {len(part.instances)} instances")
+    if unused:
+        print(f"stitch: not below {args.root}: {' '.join(unused)}")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--top", required=True, help="RTL of jmd_top, for the port list")
-    parser.add_argument("--glue", required=True, help="jmd_top netlist with the units as black boxes")
+    parser.add_argument("--top", help="RTL of jmd_top, for the port list")
+    parser.add_argument("--glue", help="jmd_top netlist with the units as black boxes")
     parser.add_argument("--unit", action="append", default=[], help="netlist of one unit")
     parser.add_argument("--stage", action="append", default=[], help="STAGE=netlist of one jmd_level")
     parser.add_argument("--library", action="append", default=[], help="cell or macro model file")
+    parser.add_argument("--root", help="connecting unit at the top of the routed netlist")
+    parser.add_argument("--connect", nargs=4, action="append", default=[],
+                        metavar=("NAME", "MODULE", "NETLIST", "PARAMS"),
+                        help="connecting unit with its children as black boxes")
+    parser.add_argument("--part", nargs=4, action="append", default=[],
+                        metavar=("NAME", "MODULE", "NETLIST", "PARAMS"), help="final netlist of a layout")
+    parser.add_argument("--black-boxes", default="", help="modules that the connecting units leave as black boxes")
+    parser.add_argument("--partial", action="store_true", help="allow parts that the root does not use")
     parser.add_argument("-o", "--output", required=True)
     args = parser.parse_args()
+
+    if args.root:
+        stitch_routed(args)
+        return
+    if not args.top or not args.glue:
+        fail("--top and --glue are needed without --root")
 
     for path in [args.top, args.glue] + args.unit + [item.partition("=")[2] for item in args.stage] \
             + args.library:
