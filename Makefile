@@ -31,7 +31,7 @@ UNIT_TESTS := common common-macro chst rot soft pool axi csr sched ctx
 # A test listed in KNOWN_FAIL fails today and stands in the README's known
 # issues. It still runs on every `make test` and reports its result, but does
 # not stop the run.
-KNOWN_FAIL :=
+KNOWN_FAIL := sched-shortfall
 
 # C++ testbenches: a fragment dv/harness/*.mk or dv/unit/*/*.mk adds names to
 # HARNESS_TESTS and a test-<name> rule for each. The other harness fragments
@@ -44,7 +44,7 @@ TESTS := model $(UNIT_TESTS) $(HARNESS_TESTS)
 require = command -v $(1) > /dev/null || { echo "error: $(1) not found on PATH" >&2; exit 1; }
 require_file = test -f $(1) || { echo "error: $(1) missing" >&2; exit 1; }
 
-.PHONY: all lint elab test accuracy mutants clean FORCE
+.PHONY: all lint elab test accuracy accuracy-apriori mutants clean FORCE
 
 all: lint test elab
 
@@ -133,6 +133,13 @@ test-model: $(BUILD)/model/test_model $(BUILD)/model/jmd_modeltool FORCE
 
 accuracy: $(BUILD)/model/accuracy FORCE
 	$(BUILD)/model/accuracy
+
+# Extrinsic mutual information with a priori LLRs, at the reset LLR_SCALE and at 64
+accuracy-apriori: $(BUILD)/model/accuracy FORCE
+	status=0; \
+	$(BUILD)/model/accuracy --apriori --llr-scale 16 || status=1; \
+	$(BUILD)/model/accuracy --apriori --llr-scale 64 || status=1; \
+	exit $$status
 
 # Deliberate one-line test bugs, each applied to a copy of the tree
 mutants: FORCE

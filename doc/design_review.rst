@@ -434,3 +434,158 @@ Findings
        blocks of their own, which now fault the context, so its dropped
        vectors no longer carry ``TLAST``. No top-level test has run an
        empty block.
+   * - 40
+     - The whole-netlist timing of the reduced build charged every path the
+       largest port wire of any part (882 ps, one net that reaches hundreds
+       of registers in ``jmd_ingress``) and a further crossing, on a
+       synthesized netlist in which the gates of a unit split into parts
+       carry no part name. 26 searches failed that had +684 to +874 ps
+       before the margin, and the worst "crossing" lay inside one
+       ``jmd_sqrd_lane``. The check measured no real path.
+     - serious
+     - ``make sta-reduced`` stitches the routed netlists of the part
+       layouts under the reduced top, reads each part's extracted
+       parasitics onto its instances and charges only the nets between
+       parts with the SDC's 100 ps wire budget. ``jmd_lvl_cancel`` and
+       ``jmd_bmrg`` are laid out at every stage, since their ports differ by
+       stage.
+     - ``make sta-reduced`` on the routed parts. Not yet run on the whole
+       reduced build, because the layouts of every part of one tree are not
+       yet on one machine (see Implementation).
+   * - 41
+     - The layout of ``jmd_chst_qh_store`` with a write register on the
+       rising edge missed hold by 13.4 ps at BC. Its macros ask 50 ps of
+       hold and their clock pins sit about 22 ps behind the flip-flops, and
+       hold buffers for hundreds of data bits reached the resizer's limit.
+     - serious
+     - The write data is copied on the falling edge into the macros, half a
+       period away from the macro's edge (512 more flip-flops in the
+       reduced build).
+     - ``make pnr-jmd_chst_qh_store`` on 915ab42 passes (WC +1000.1 /
+       +30.2 ps, BC +1098.5 / +24.2 ps). ``test-chst`` and
+       ``test-top-reduced-smoke`` pass.
+   * - 42
+     - ``jmd_egress_store`` at 30% with its four ``fakeram7_256x256`` in
+       two columns at the core's edges ended global routing with an
+       overflow of 361. Each macro has 525 pins on its left edge, and both
+       columns stood with their pin edges against the core boundary.
+     - serious
+     - The four macros stand in one row along the bottom of the core,
+       unmirrored, each with a channel of about 30 um in front of its pin
+       edge (``syn/macros_egress_store.tcl``).
+     - ``make pnr-jmd_egress_store`` on 915ab42 passes (no overflow, no
+       DRC, WC +970.2 / +42.1 ps, BC +1642.3 / +15.7 ps).
+   * - 43
+     - In its ring-order case ``rules_drain`` let one sample-credit clear
+       and one LLR abort pass before the ``DESC_ERR`` of a bad descriptor
+       checked while draining.
+     - minor
+     - The test checks exactly what the specification states: the fault
+       comes without a clear, an abort or ``EVENT.DRAIN_DONE`` from the
+       drain.
+     - ``test-top-rules_drain`` and ``test-top-reduced-rules_drain`` pass
+       at seeds 1 to 3, with no clear and no abort.
+   * - 44
+     - No top-level test ran a block whose every vector is dropped for
+       lack of credit.
+     - minor
+     - A test of that case: the context faults with ``LEN_ERR`` only after
+       the groups ahead of the block have been issued and its channel is
+       ready, and the other contexts run on.
+     - ``test-top-rules_dropped_block`` and its reduced twin pass at seeds
+       1 to 3.
+   * - 45
+     - With the egress read-out held back in bursts, one context committed
+       to 25% among three committed and 13 flooding contexts got 24.98% of
+       one 16,384-cycle window in which it was eligible throughout. It
+       waited behind one group of each other committed context, a swing of
+       25 tokens against the 24 slots of margin that a fill of
+       ``(R + 1.5)/256`` gives a window.
+     - serious
+     - None in the RTL yet. The scheduler follows the specification, so a
+       fix changes the committed fill or the order of committed picks, and
+       with it the rule for refused ``RATE`` writes.
+     - ``test-sched`` with the new burst and random-walk stimuli passes at
+       seeds 1 to 3 (worst counted window 25.05%). ``test-sched-shortfall``
+       reproduces the case at seed 4 and is a known failure.
+       ``test-top-iso_committed_bursty`` passes at seeds 1 to 3 (worst
+       window 26.44%).
+   * - AP-1
+     - One context with flagged blocks n and n+1 of 16 vectors at Nt 8,
+       64QAM. All 48 a priori beats of block n are stored and none of block
+       n+1. If the first group of n+1 were checked against the oldest a
+       priori block not yet read, which is still n, it would find 48 beats
+       and issue, and the read-out would run past the stored beats into
+       stale bytes of another context and a page link not yet written.
+     - serious
+     - Eligibility compares stream positions. ``jmd_apri`` exports a
+       wrapping count of stored beats per context, ``jmd_sched`` keeps a
+       claim pointer that each pick of a flagged group moves by the group's
+       beats, and a group is eligible when the difference covers it.
+       ``jmd_sched`` asserts that the claim never passes the stored count.
+     - ``test-top-apri_withheld`` (two flagged blocks back to back with the
+       second one's a priori LLRs withheld, and a 32-vector block with only
+       its first group's LLRs sent, every LLR checked). Not yet written or
+       run.
+   * - AP-2
+     - The latency rows of ``units.rst`` already add up to 400 cycles, and
+       the a priori arithmetic adds to the soft stage a 16-entry sort (10
+       compare-exchange stages), a 48-term penalty sum (6 adder levels) and
+       two adds, 9 to 12 cycles. Against the rows, group issue to the last
+       LLR beat would be 409 to 412 cycles.
+     - serious
+     - The 400-cycle budget is held against the measured latency, at most
+       348 cycles in ``test-top-latency`` before the a priori input, so the
+       soft stage may grow by about 30 cycles. The symbol penalties of each
+       real level can be formed while the vector is in the level chain, so
+       that ``p_i`` is a 16-term sum that overlaps the scaling multiply.
+     - ``test-top-apri_latency`` (one flagged context alone) and
+       ``test-top-apri_latency_loaded`` (the same with the other contexts
+       flagged and backlogged), each at K 16 against 400 cycles. Not yet
+       written or run.
+   * - AP-3
+     - Every context flagged at Nt 8, 64QAM and full rate sends 0.75 beats
+       a cycle, three beats a frame, each of a different context. With one
+       register to hold the first beat of a word, each beat would write a
+       word of its own, three writes a frame against two even cycles, and
+       stored beats would be lost while ``TREADY`` stays high. With a
+       register per context alone, a block of 25 beats would leave its last
+       beat in the register until the decoder sent the next block, which it
+       does only after this block's LLRs have left.
+     - serious
+     - A 128-bit pairing register per context and only whole words
+       written. A held half word counts as stored, and the read-out takes it
+       from the register. Words that complete in consecutive cycles wait in
+       a write queue of ``NUM_CTX/2 + 1`` words, count as stored and are read
+       from the queue.
+     - ``test-top-apri_rate16`` (all 16 contexts flagged at full rate,
+       beats of three contexts interleaved in every frame) and
+       ``test-top-apri_halfword`` (blocks of one and 25 beats). Not yet
+       written or run.
+   * - AP-4
+     - Flagged descriptors A and B are read ahead and ``DRAIN`` is written.
+       B is checked but not processed, and its a priori block is already
+       stored. After ``ENABLE``, flagged block C of the same length would
+       pair with B's a priori LLRs, and every later block would be one
+       behind, with no error.
+     - serious
+     - The completion of a drain empties the context's a priori state as a
+       reset does (pages, pairing register, block ends, open block) and
+       sends an a priori credit clear. The decoder treats that clear as the
+       end of every a priori block it has sent for the context.
+     - ``test-top-apri_drain`` (a drain with a stored but unprocessed
+       flagged block, ``ENABLE``, then a block of the same length, every
+       LLR checked). Not yet written or run.
+   * - AP-5
+     - (a) Counted in beats alone, an a priori block for Nt 3, QPSK and 100
+       vectors (600 LLRs in 38 beats) could not be told from one for 101
+       vectors (606 LLRs, also 38 beats). (b) With only the oldest a priori
+       block's end kept, a block stored ahead that ends short would never be
+       detected, and the LLRs after it would slide into the wrong vectors.
+     - serious
+     - ``TKEEP`` on the a priori stream gives the LLRs of a block's last
+       beat, and each context queues up to four block ends as LLR counts,
+       each checked when its flagged block comes up. A fifth block end
+       faults the context with ``APRI_ERR``.
+     - ``test-top-apri_length`` (short and long a priori blocks, a partial
+       last beat, a fifth block end ahead). Not yet written or run.

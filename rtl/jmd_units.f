@@ -29,11 +29,19 @@ rtl/jmd_chst_row_store.sv
 rtl/jmd_chst_soft_store.sv
 rtl/jmd_chst.sv
 rtl/jmd_sched_share.sv
+rtl/jmd_sched_apri.sv
 rtl/jmd_sched.sv
 rtl/jmd_page_pool.sv
 rtl/jmd_ingress_rx.sv
 rtl/jmd_ingress_credit.sv
 rtl/jmd_ingress.sv
+rtl/jmd_apri_rx.sv
+rtl/jmd_apri_credit.sv
+rtl/jmd_apri_chain.sv
+rtl/jmd_apri_write.sv
+rtl/jmd_apri_read.sv
+rtl/jmd_apri_delay.sv
+rtl/jmd_apri.sv
 rtl/jmd_rot_operand.sv
 rtl/jmd_rot_sum.sv
 rtl/jmd_rot.sv
@@ -45,6 +53,8 @@ rtl/jmd_lvl_metric.sv
 rtl/jmd_lvl.sv
 rtl/jmd_bmrg.sv
 rtl/jmd_level.sv
+rtl/jmd_soft_prior.sv
+rtl/jmd_soft_sort.sv
 rtl/jmd_soft.sv
 rtl/jmd_egress_pack.sv
 rtl/jmd_egress_out.sv

@@ -11,7 +11,8 @@ std::string block_name(const ExpectedBlock &b) {
   return "ctx=" + std::to_string(b.ctx) + " block=" + std::to_string(b.id) +
          " (descriptor " + std::to_string(b.desc) + ", " + std::to_string(b.len) +
          " vectors, Nr " + std::to_string(b.mode.nr) + " Nt " + std::to_string(b.mode.nt) +
-         " mod " + std::to_string(b.mode.mod) + " K " + std::to_string(b.mode.k) + ")";
+         " mod " + std::to_string(b.mode.mod) + " K " + std::to_string(b.mode.k) +
+         (b.apri ? ", flagged)" : ")");
 }
 
 }  // namespace
@@ -77,6 +78,7 @@ void Scoreboard::beat(const Ports &p) {
     blocks_done[c]++;
     vectors_done[c] += b.len;
     if (on_block_done) on_block_done(b, env_.cycle());
+    if (b.apri && on_flagged_done) on_flagged_done(c);
     queue_[c].pop_front();
   }
 }

@@ -16,6 +16,7 @@ struct ExpectedBlock {
   int desc = 0;   // descriptor index since the context was enabled
   jmd::Mode mode;
   int len = 0;
+  bool apri = false;
   std::vector<int8_t> llrs;  // every vector's LLRs in order
   bool may_drop = false;
   // Filled in as the block leaves
@@ -49,6 +50,8 @@ class Scoreboard {
   std::vector<long> beats;
   std::vector<long> aborted;
   std::function<void(const ExpectedBlock &, long cycle)> on_block_done;
+  // The last LLR of a flagged block left
+  std::function<void(int ctx)> on_flagged_done;
 
  private:
   Env &env_;
