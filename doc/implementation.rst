@@ -4,8 +4,9 @@ Implementation
 We implement two builds of the same RTL. The full build is synthesized and
 timed unit by unit at the slow corner without wires. The reduced build (Nr 8,
 Nt 4, K 8, four contexts) is synthesized by units and stitched into one
-netlist for gate-level simulation and whole-netlist timing, and it is laid
-out part by part at both corners.
+netlist for gate-level simulation. It is also laid out part by part at both
+corners, and the routed parts are stitched again under the top for timing
+between parts.
 
 Synthesis and layout run through the OpenROAD flow on ASAP7 with one config
 (``syn/config.mk``) and one SDC (``syn/constraint.sdc``) for every run. The
@@ -99,12 +100,16 @@ The reduced build is laid out part by part, because the whole reduced top is
 far past what routes in 24 GB. A part holds at most about 35,000 cells.
 ``jmd_chst``, ``jmd_egress``, ``jmd_rot``, ``jmd_level``, ``jmd_sqrd`` and
 ``jmd_sqrd_dp`` only connect their parts, so every cell of the reduced build
-sits in a part, and the other units are laid out whole. The level stage is
-laid out at its largest instance (stage 7, whose interference sum covers the
-seven levels above it). Stages 0 to 6 stand on it and are not laid out.
-``jmd_chst_row_lower`` and ``jmd_chst_row_upper`` are the two
-``jmd_chst_row_store`` instances, for level stages 0 to 3 and 4 to 7. The
-counts below are from ``make synth-reduced-<part>`` on this tree's RTL of
+sits in a part, and the other units are laid out whole. Of the level stage
+parts, ``jmd_lvl_cancel`` and ``jmd_bmrg`` take STAGE and their ports change
+with it, so each stage has its own layout (``jmd_lvl_cancel_stage0`` to
+``jmd_lvl_cancel_stage6`` and ``jmd_bmrg_stage0`` to ``jmd_bmrg_stage6``,
+with stage 7 in ``jmd_lvl_cancel`` and ``jmd_bmrg``). ``jmd_lvl_enumerate``
+and ``jmd_lvl_metric`` take no parameter, so their stage 7 layouts serve
+every stage. The table below gives stage 7, the largest, whose
+interference sum covers the seven levels above it. ``jmd_chst_row_lower``
+and ``jmd_chst_row_upper`` are the two ``jmd_chst_row_store`` instances, for
+level stages 0 to 3 and 4 to 7. The counts below are from ``make synth-reduced-<part>`` on this tree's RTL of
 each part.
 
 +-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
@@ -202,7 +207,7 @@ before this tree's changes to ``jmd_chst_qh_store`` (1,665 cells before,
 ``jmd_lvl_enumerate`` (10,397 before), ``jmd_lvl_metric`` (30,388),
 ``jmd_jobq`` (13,568) and ``jmd_ingress`` (24,921). The part rows above
 give the new counts. The stitched netlist of this tree has 807,559 cells
-(see Timing between parts).
+(see Stitched netlist and gate-level checks).
 
 The reduced-build runs of the units list their feedthroughs too. ``jmd_csr``
 has four (``i_evt_drain_done`` and ``i_evt_reset_done`` to
@@ -222,8 +227,8 @@ neighbours within the unit. ``synth-reduced-<part>`` lists them as follows.
 * 3 in ``jmd_sqrd_ctrl`` and 15 in ``jmd_sqrd_wb``, which has no clock
 
 The remaining ``jmd_sqrd`` parts were synthesized before the listing. Paths
-that cross from part to part are timed as a whole by ``make sta-reduced``
-(see Timing between parts).
+that cross from part to part are timed on the routed parts by
+``make sta-reduced`` (see Timing between parts).
 
 Stitched netlist and gate-level checks
 --------------------------------------
@@ -382,10 +387,9 @@ parts and a comment. Its netlist from ``synth-reduced-jmd_bmrg`` was
 compared with the run's own and is the same file. ``jmd_egress_pack`` and
 ``jmd_sqrd_matrix`` were stopped in detailed routing to free memory and
 resumed from the same run's global route, and so was ``jmd_sqrd_result``,
-which was stopped by mistake. The level stage parts are laid out at stage
-7. Of them only ``jmd_lvl_cancel`` and ``jmd_bmrg`` take the stage as a
-parameter, and stage 7 is their widest instance, so stages 0 to 6 stand on
-these layouts and are not laid out.
+which was stopped by mistake. The level stage parts in this table are
+those of stage 7. ``jmd_lvl_cancel`` and ``jmd_bmrg`` of stages 0 to 6 have
+no row yet.
 
 ``jmd_chst_qh_store`` passes with its write data copied on the falling
 edge. Its ``fakeram7_64x256`` macros ask 50 ps of hold, and their clock
@@ -430,189 +434,120 @@ Earlier layouts (14 parts, all passing, worst WC setup +386.6 ps) used the
 Timing between parts
 --------------------
 
-``make sta-reduced`` times the stitched netlist of ``make synth-reduced``
-whole with OpenSTA and the one SDC, setup at the WC corner and hold at the BC
-corner, with an ideal clock. Every path is timed end to end whatever part or
-unit boundaries it crosses, so a feedthrough is an ordinary path in this run.
-Paths between parts are thus timed on the synthesized netlist with a wire
-margin, not on a placed and routed top. Paths inside one part are already
-closed by its layout with real wires.
+``make sta-reduced`` times the reduced build as a block built from hard
+parts. The stitched netlist keeps the hierarchy of the RTL down to the
+parts. The glue of ``jmd_top`` and the units that only connect parts
+(``jmd_chst``, ``jmd_egress``, ``jmd_rot``, ``jmd_sqrd``, ``jmd_sqrd_dp``,
+and ``jmd_level`` and ``jmd_lvl`` at each of the eight stages) are
+synthesized with every part and every other connecting unit as a black box
+(``make synth-connect``, a few seconds each). ``syn/gate/stitch.py`` then
+fills every black box, from the top down, with the connecting unit or with
+the final netlist of the part's layout (``6_final.v``). It picks the one
+netlist whose module and ``syn/syn.mk`` parameters match the instance, and
+fails when none or more than one match, when a port differs in width, when
+an input is left open, or when the instances that share a layout differ in
+any parameter. With the full top every layout must be used. One layout
+serves every instance of its part:
 
-Inside a unit only registers and macros keep their part's name, so a path
-counts as crossing when its pins lie in more than one unit, when it leaves a
-unit and comes back, or when it starts and ends in different parts. A path
-that leaves a part through another part's gates and returns to the same
-part is timed but not counted as crossing.
+=========================== ========= =====================================
+part                        instances where
+=========================== ========= =====================================
+``jmd_cmul``                8         ``jmd_rot``
+``jmd_sqrd_lane``           4         ``jmd_sqrd_dp``
+``jmd_sqrd_tree``           3         ``jmd_sqrd_dp``
+``jmd_lvl_enumerate``       8         one in each level stage, stage 7 layout
+``jmd_lvl_metric``          8         one in each level stage, stage 7 layout
+=========================== ========= =====================================
 
-Wire margin
-~~~~~~~~~~~
+``jmd_lvl_enumerate`` and ``jmd_lvl_metric`` take no parameter, so the
+stage 7 layouts are the same design in every stage. Their neighbours differ,
+so only the port loads and the clock arrival of stages 0 to 6 differ from
+the layout's.
 
-The netlist has no wires, so setup is charged for them with figures from
-the finished layouts. A path from a register of one part to a register of
-the next meets three wires: from the register to the output port inside its
-own part, between the parts, and from the input port to the register inside
-the next part. Every setup check carries one margin for these as clock
-uncertainty:
+OpenSTA reads the netlist with the WC and BC libraries and the SDC of the
+parts, and reads each layout's extracted parasitics (``6_final.spef``) onto
+every instance of its part with ``read_spef -path <instance>``. Clocks are
+propagated. Inside a part the clock runs through the part's own tree from
+its clock port, and the clock ports of all parts are taken as balanced, that
+is the clock is ideal at each of them. This is what the SDC already assumes
+when it refers the port delays of a part to the part's own flip-flops. The
+skew between two parts is therefore the difference of their own tree
+delays.
 
-* the largest register-to-output wire of ``make wire-share``,
-* the 100 ps that the SDC budgets for the wire between units
-  (``wire_delay``),
-* the largest input-to-register wire of ``make wire-share``.
+A net between two parts exists only above them, so the parasitics of
+neither layout reach from the driver to the load. OpenSTA gives such a wire
+edge no delay. The driver still sees the extracted stub from itself to its
+part's port and the pin of the load, but not the stub inside the receiving
+part (0.4 fF on the net we checked). Each such net is charged the SDC's
+wire budget between units (``wire_delay``, which the script reads from the
+SDC) and nothing else. The script sets it with ``set_assigned_delay -net
+-from <driver> -to <load>`` (OpenSTA's form of ``set_annotated_delay``) on
+every wire edge from a driver in one part to a load in another part, in the
+glue of the top, or back in the same part through its ports, at max in both
+scenes. At min the same edges get 0, because the SDC's min input delays
+hold no wire and a wire that was never built should not help hold. Edges
+from and to a port of the top get 0 at both ends, because the SDC's port
+delays hold their wire, and the clock is ideal at every part's clock port.
+Synthesis puts a buffer where a connecting unit drives two of its ports
+from one net (seven in ``jmd_sqrd``, one in ``jmd_sqrd_dp``). Such a buffer
+stands for wire, so the net into it is charged and the nets out of it are
+not. The glue of ``jmd_top`` holds one flip-flop (``active_r``) and one AND
+gate, which drive ``o_active``. They stay at the top without parasitics,
+and the run lists them.
 
-A path that passes through further parts meets, for each of them, that
-part's input-to-output wire and one more wire between parts. The run
-therefore also searches the worst path that enters 2, 3 and more units or
-stretches of glue, and charges its slack one further crossing (the largest
-input-to-output wire plus 100 ps) for every unit or glue stretch it passes.
-The gates of a unit split into parts carry no part name, so a part can be
-passed unseen inside its unit, as on every path through ``jmd_sqrd_wb`` or
-``jmd_sqrd_operand``, which have no register. A path that leaves a part
-through another part's gates and returns is not even seen to cross. Every
-path is therefore charged one further crossing on top, and the searches
-through units charge theirs in addition. We assume that no path passes two
-parts unseen, and the run does not check this.
+Setup is checked at WC and hold at BC on every path. The run reports the
+worst slack of all paths and of the paths that cross a part boundary (those
+through a charged load), each with its start and end point and its full
+report, and the number of endpoints that fail setup and hold. It fails on
+any negative slack, on a missing layout, netlist or SPEF, and on any
+warning other than those from reading the libraries, which includes a SPEF
+line that names no net or pin of the netlist. ``SYN_LAYOUT_WORK`` names the
+folder that holds the ``pnr-<part>`` folders when they belong to another
+build, and ``SYN_STA_TOP`` names a connecting unit as a smaller top for a
+trial, such as ``jmd_level_stage7``. Only the parts below it then need a
+layout.
 
-A wire here is the full wire of ``make wire-share``: the delay of the path
-with the extracted parasitics less the delay of the same netlist between
-the same ends with pin loads only, as this run times it. It therefore holds
-the extra delay that wire load and slew cause in the driving gates, which
-the sum of the net delays leaves out. The buffers that the layout inserts
-are in both timings, so their own delay is not in the margin.
-
-The three wires are kept in ``layout_wire`` at the top of
-``syn/top_sta.tcl``. They are the largest full wires of ``make wire-share``
-over the ten layouts that were measured: ``jmd_ctx``,
-``jmd_chst_control``, ``jmd_sqrd_load``, ``jmd_egress_pack`` and
-``jmd_sqrd_matrix`` on earlier trees whose RTL of these parts is this
-tree's, and ``jmd_ingress``, ``jmd_lvl_enumerate``, ``jmd_lvl_metric``,
-``jmd_jobq`` and ``jmd_chst_qh_store`` on this tree's layouts. They are
-305.4 ps from a register to an output (``jmd_ingress``, its sample RAM bank
-register to ``o_vec_data``), 476.6 ps from an input to a register
-(``jmd_ingress``, ``i_ctx_flush[1]`` into its descriptor read registers)
-and 67.7 ps from an input to an output (``jmd_sqrd_load``). The margin is
-therefore 882.0 ps and a further crossing 167.7 ps. The largest figures
-come from nets with a fanout of hundreds of registers, so they overstate
-the wires of most crossing paths. The other parts' layouts were not
-measured. Of the four other parts measured on this tree, the largest wires
-are 350.7 ps from an input to a register (``jmd_lvl_metric``), 196.3 ps from
-a register to an output (``jmd_jobq``) and 53.8 ps from an input to an
-output (``jmd_jobq``).
-
-Hold
-~~~~
-
-Hold is checked before any hold buffer is inserted, so the netlist fails
-hold wherever a register drives a macro or register with little or no
-logic between. Each part's layout closes hold at its input ports against
-the SDC's min input delay of 30 ps (``flop_input`` and ``macro_input``).
-A crossing path is therefore covered by the hold buffers of the receiving
-part once it arrives at that part no earlier than this. The run checks a
-lower bound of that arrival: for every crossing path that fails hold, the
-launch arrival (clock to output of the launching flip-flop or macro, or the
-input delay of a top port) must be at least the min input delay, which the
-run reads from the SDC. Hold failures that cross no boundary, inside one
-part or from a top port, are reported but left to the layouts.
-
-The run passes when every setup slack, with the margin and the charge for
-further crossings, is zero or more, and every crossing path that fails hold
-launches no earlier than the min input delay.
+The earlier form of this check timed the synthesized netlist with a margin
+for wires taken from the port paths of the layouts, and it failed setup.
 
 Results
 ~~~~~~~
 
-The run prints the worst setup and hold slack of all paths and of the
-crossing paths, with their start and end points, the charged slack of each
-search, the number of crossing hold failures with the earliest launch, and
-the number of hold failures left to the layouts. On this tree's netlist
-(807,559 cells in 18 unit netlists of ``make synth-reduced``, 3.8 GB) the
-run fails setup. The margin is 882.0 ps: 305.4 ps from a register to an
-output and 476.6 ps from an input to a register, both in ``jmd_ingress``,
-and 100 ps between parts. A further crossing is 167.7 ps.
+The full top has not been run yet. Only six layouts of this tree existed
+for a trial (``jmd_chst_qh_store``, ``jmd_egress_store`` and the stage 7
+layouts of ``jmd_lvl_cancel``, ``jmd_lvl_enumerate``, ``jmd_lvl_metric`` and
+``jmd_bmrg``), so the check was run on level stage 7 alone with
+``make sta-reduced SYN_STA_TOP=jmd_level_stage7`` on aa10673, whose RTL is
+that of the layouts. The stitched stage has 74,212 cells in four parts, and
+999 drivers with 1,000 loads carry the wire budget. The run passes.
 
-=================================== ============ ==================================================
-check                               slack        path
-=================================== ============ ==================================================
-setup, all, WC                      -198.1 ps    ``jmd_sqrd_lane``, ``y_r`` to ``prod_r`` through
-                                                 gates of ``jmd_sqrd``
-setup, all, charged                 -365.8 ps    the same path with one further crossing
-setup, crossing, WC                 -187.1 ps    ``u_dp.u_tag`` into ``u_dp.u_accum`` of
-                                                 ``jmd_sqrd``
-setup, crossing, charged            -354.8 ps    the same path with one further crossing
-setup through 1 unit, charged       +277.5 ps    ``u_sqrd/u_job`` through ``jmd_sqrd`` and
-                                                 ``jmd_chst`` back into ``u_job``
-setup through 2 units, charged      +251.6 ps    level stage 5 through stage 6, ``jmd_chst``
-                                                 and ``jmd_sqrd`` into ``u_job``
-hold, all, BC                       -2.0 ps      the write register of ``jmd_chst_qh_store``
-                                                 into its macro
-hold, crossing, BC                  +36.7 ps     ``jmd_bmrg`` of one stage into
-                                                 ``jmd_lvl_cancel`` of the next
-crossing hold failures              0
-hold failures left to the layouts   640          flip-flop to macro inside ``jmd_chst_qh_store``
-                                                 and ``jmd_jobq``
-=================================== ============ ==================================================
+=============================== ========= ===========================================================
+check                           slack     path
+=============================== ========= ===========================================================
+setup, all paths, WC            +331.7 ps ``u_lvl/u_metric`` ``o_child_valid[11]`` into the first
+                                          merge layer of ``u_bmrg``
+setup, crossing, WC             +331.7 ps the same path
+hold, all paths, BC             +1.2 ps   ``i_valid`` to ``o_row_rd``, a feedthrough of
+                                          ``jmd_lvl_cancel`` between two ports of the stage
+hold, crossing, BC              +33.8 ps  ``u_lvl/u_enumerate`` ``o_child_sym[41]`` into the same
+                                          register of ``u_lvl/u_metric``
+failing endpoints               0 / 0     setup / hold
+=============================== ========= ===========================================================
 
-Hold passes, and no crossing path fails it. The write register of
-``jmd_chst_qh_store`` has moved the 512 hold failures into that part.
-Setup fails in 26 of the per-part searches, before the charge for a
-further crossing: in every level stage from ``jmd_lvl_cancel`` into
-``jmd_lvl_enumerate`` (-71.3 ps at worst), from ``jmd_lvl_enumerate`` into
-the child metrics of ``jmd_lvl_metric`` (-136.3 ps) and from
-``jmd_lvl_metric`` into the first merge layer of ``jmd_bmrg``
-(-119.7 ps), in ``jmd_sqrd`` from the lanes, the reduction trees and the
-tag pipe into the accumulator (-187.1 ps), and from ``jmd_rot_operand``
-into a multiplier (-22.6 ps). Each of these parts registers its outputs,
-so the logic that fails sits on the receiving side, and the paths have
-+684 to +874 ps without the margin. The worst path of the run does not
-even cross a part. It stays inside one ``jmd_sqrd_lane`` but passes gates
-that synthesis of the unit gave no part name, so it is charged as a
-crossing, while the layout of ``jmd_sqrd_lane`` closes it with real wires.
+On the worst crossing path the register of ``jmd_lvl_metric`` launches at a
+clock arrival of 145.3 ps and the register of ``jmd_bmrg`` captures at
+156.8 ps. The clock to output and the output buffer take 131.2 ps, and the
+net between the parts takes the 100 ps of the budget. In the layout of
+``jmd_bmrg`` alone the same path, from the input port against its budget,
+is the worst at +339.5 ps. OpenSTA took 44 s and 923 MB, and the whole
+target 2 min 9 s, most of it in ``make synth-connect``. The same target with
+``SYN_STA_TOP=jmd_lvl_stage7`` (three parts, 48,288 cells) passes with
++473.5 ps from ``u_cancel`` into ``u_enumerate`` as its worst setup path.
 
-The rd2 path of level stage 3 that failed the previous run by 97.6 ps no
-longer appears. ``jmd_lvl_metric`` now takes ``rd2`` from
-``jmd_lvl_cancel`` into a register at its port (see the design review).
-
-The margin takes the largest wire of any port of any part for every path.
-Raising the input wire from 288.2 ps (``jmd_sqrd_matrix``) to the 476.6 ps
-of ``jmd_ingress`` (``i_ctx_flush[1]``, a net that reaches hundreds of
-registers) and the output wire from 300.9 ps to 305.4 ps moved every setup
-slack down by 192.9 ps. With the margin of the previous run every per-part
-search would pass before the charge for a further crossing, and the worst
-path would still fail by 5.2 ps (172.9 ps charged). A register at the input of every failing
-part would add a cycle to each of the three crossings of every level stage,
-48 cycles from issue to the last LLR beat in the full build, and was not
-made. Earlier runs of this check on other trees: with a margin of 689.1 ps
-setup failed by 97.6 ps (265.3 ps charged) in level stage 3, and with a
-margin of 668.6 ps, taken as the largest drop from a part's synthesized to
-its routed setup slack, it failed by 77.1 ps on the same path.
-
-Port wires of the layouts
-~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``make wire-share`` measures the wires of the port paths in the finished
-layouts at the WC corner. For every input port we take its worst setup path
-to a register and to an output port, and for every output port its worst
-path from a register, all with the extracted parasitics. Each path gets two
-figures:
-
-* The net wire is the sum of its net delays, that is the arrival increments
-  at the cell inputs and at the output port.
-* The full wire is its delay with the parasitics less the delay of the
-  worst path between the same ends with pin loads only. A delay runs from
-  the input port, or from the clock pin of the launching register so that
-  the clock-to-output arc counts, to the end of the path.
-
-The second timing uses a third scene, ``bare``, with the WC libraries and no
-parasitics, on the same routed netlist in the same run. Its clock is still
-propagated through the tree of the layout, which then has no wires either.
-Wires should only slow a path, so a negative full wire is listed in the log
-and reported as a warning.
-
-The report gives one row for each part and kind of path: the number of
-paths, the net and full wire of the worst path, and the most net and the
-most full wire on the worst path of any port. The largest net and full
-wire of each kind over the parts follow. The full reports of those paths,
-with and without parasitics, are in ``wire-<part>/wire.log``. The reset
-input is left out, as in ``sta-reduced``. ``SYN_LAYOUT_WORK`` names the
-folder that holds the ``pnr-<part>`` folders when they belong to another
-build, and ``SYN_WIRE_PARTS`` can name fewer parts than every layout. A part
-without a finished layout, or a log without a figure, fails the target.
+Two things stand in the way of the full run besides the missing layouts.
+The current tree's vector tag is 23 bits wide against the 22 of these
+layouts, so ``syn/gate/stitch.py`` refuses them (``u_bmrg.i_head_tag``) until
+the level stage parts are laid out again. And ``syn/syn.mk`` builds
+``jmd_apri`` with SOFT_DELAY 160, while ``jmd_top`` instantiates it with the
+default of ``APR_SOFT_DELAY`` (134 in the reduced build), so its layout will
+match no instance.

@@ -59,7 +59,7 @@ RTL is hand-written SystemVerilog for ASAP7.
 | `doc/design_review.rst` | findings of the design review, their fixes and the tests that cover them |
 | `doc/coverage.rst` | code coverage, cover points, the soak test and the feature test plan |
 | `doc/formal.rst` | proofs, their assumptions, the SVA testbench and fault probes |
-| `doc/implementation.rst` | synthesis, layout, whole-netlist timing and gate-level runs |
+| `doc/implementation.rst` | synthesis, layout, timing between parts and gate-level runs |
 | `dv/mutants/README.md` | the mutant table and how it is run |
 
 ## Folders
@@ -103,8 +103,7 @@ measured). Other targets:
 | `make pnr` | layout of the reduced build, part by part, at both corners |
 | `make gate-reset` | reduced netlists of four units started from X in Icarus, control outputs known in reset |
 | `make synth-reduced` | reduced build synthesized by units and stitched into one netlist |
-| `make sta-reduced` | the stitched reduced netlist timed whole, setup at WC and hold at BC |
-| `make wire-share` | wire delay on the worst port paths of the finished layouts at WC, as net delays and as path delay with parasitics less without |
+| `make sta-reduced` | the routed parts stitched under the reduced top with their parasitics and timed, setup at WC and hold at BC (`SYN_STA_TOP=jmd_level_stage7` for a trial on one level stage) |
 | `make gate-reset-top`, `make gate-smoke` | the stitched netlist from X in Icarus, and the smoke test of the C++ harness on it |
 | `make measure-soak`, `make measure-release` | long soak runs over several seeds, and the ring index wrap test |
 | `make coverage` | line, branch and cover-point coverage of the top-level tests |
@@ -115,8 +114,8 @@ measured). Other targets:
 every RTL file is in Verible's format. Verilator 5.052, slang, Yosys,
 SymbiYosys with Yices and Bitwuzla, Verible, g++ and Python 3 with NumPy are
 needed. The OpenROAD flow with ASAP7 is needed for `make synth`,
-`make syn-stage`, `make synth-reduced`, `make pnr`, `make sta-reduced`,
-`make wire-share` and the gate-level targets, and Icarus for
+`make syn-stage`, `make synth-reduced`, `make pnr`, `make sta-reduced`
+and the gate-level targets, and Icarus for
 `make gate-reset` and `make gate-reset-top`.
 
 ## Measured results
@@ -153,7 +152,7 @@ vector completions), the test says so in its output.
 | deliberate one-line RTL faults of `dv/mutants/mutants.tsv` | 30 rows, each killed or shown equivalent, at most two waived | 30 rows: 26 killed (9 by an RTL assertion, 17 by a testbench check), M24 and M28 equivalent, M18 and M30 waived | `mutants` |
 | synthesis of the full build, every unit alone, slow corner, 400 MHz (see Implementation) | no negative setup slack, and every connection between units, chained through any feedthrough, fits the period | worst unit +467.2 ps (`jmd_sqrd`). `jmd_ingress`, `jmd_jobq`, `jmd_chst` and `jmd_level` from 3e7ca65 (worst +699.5 ps, `jmd_level`), the other units from one run on 740bb2c whose connection check paired 147 connections, none failing, worst +810.6 ps. The connections were not checked again with the four new units | `synth` |
 | layout of the reduced build part by part, 400 MHz, WC and BC (see Implementation) | every part: every net routed, no DRC, no negative setup or hold slack | fails: 35 of 37 parts laid out and passing, worst WC setup +339.5 ps (`jmd_bmrg`) and worst hold +1.5 ps (`jmd_lvl_cancel`, BC). `jmd_chst_qh_store` misses hold at BC (-13.4 ps), and `jmd_egress_store` stops in global routing (see known issues) | `pnr` |
-| whole-netlist timing of the stitched reduced netlist, setup at WC and hold at BC, ideal clock, a wire margin from the port wires of the part layouts (see Implementation) | no negative setup or hold slack | fails: with a margin of 882.0 ps (the largest port wires of ten layouts plus 100 ps between parts) setup is -198.1 ps, and -365.8 ps with the charge for a part crossed unseen, inside `jmd_sqrd`, and 26 per-part searches fail in the level stages, `jmd_sqrd` and `jmd_rot` (+684 to +874 ps without the margin). Hold passes with no crossing path failing | `sta-reduced` |
+| timing of the reduced build from its routed parts, each layout's parasitics on every instance and the SDC's 100 ps wire budget on every net between parts, setup at WC and hold at BC (see Implementation) | no negative setup or hold slack | not run on the full top, because most layouts of this tree are missing. On level stage 7 from its four layouts (aa10673): worst setup +331.7 ps and worst hold +1.2 ps, worst crossing setup +331.7 ps and hold +33.8 ps, no failing endpoint | `sta-reduced` (`SYN_STA_TOP=jmd_level_stage7`) |
 | gate level, reduced netlist synthesized by units and stitched (see Implementation) | one top-level test passes, control outputs known from X | the stitched netlist of this tree leaves reset with its 13 control outputs known over 2,219 cycles from X (`gate-reset-top`), and so do the four units that drive them, alone (`gate-reset`). The smoke test passes on the netlist in 702 cycles, as on the RTL (`gate-smoke`) | `gate-reset`, `gate-smoke`, `gate-reset-top` |
 
 The scheduler's own testbench gives the same targets with behavioural
@@ -163,7 +162,7 @@ egress words, in bursts or at a rate that walks, the worst window in which a
 committed context was eligible throughout is 25.05% (three contexts
 committed, seeds 1 to 3), except for the case below (`test-sched-shortfall`).
 
-The synthesis, layout, whole-netlist timing and gate-level runs are
+The synthesis, layout, timing between parts and gate-level runs are
 described in Implementation (`doc/implementation.rst`), with their tables by
 unit and by part.
 
@@ -198,10 +197,11 @@ feature, with its reason.
   cycles after its pages were free with 8 contexts competing (median 8 to 10
   cycles), and 5 to 8 cycles with one context (`test-top-llr_egress_short`,
   seeds 1 to 3).
-- `make sta-reduced` fails setup by 198.1 ps (365.8 ps charged) with the
-  882.0 ps wire margin of the measured layouts. 26 crossings, all registered
-  on the sending side, fail in the level stages, `jmd_sqrd` and `jmd_rot`.
-  This is the third failing run (see Timing between parts in Implementation).
+- `make sta-reduced` has not run on the full top. Most part layouts of this
+  tree are missing, the level stage layouts that exist predate the 23-bit
+  vector tag, and the layout of `jmd_apri` is built with SOFT_DELAY 160
+  while `jmd_top` instantiates it with 134, so `syn/gate/stitch.py` refuses
+  both (see Timing between parts in Implementation).
 - `make pnr` does not pass, so there is no release tag. `jmd_chst_qh_store`
   misses hold by 13.4 ps at BC into its macros, and `jmd_egress_store` stops
   in global routing with an overflow of 361 after three floorplans (see
