@@ -475,19 +475,21 @@ skew between two parts is therefore the difference of their own tree
 delays.
 
 A net between two parts exists only above them, so the parasitics of
-neither layout reach from the driver to the load. OpenSTA gives such a wire
-edge no delay. The driver still sees the extracted stub from itself to its
-part's port and the pin of the load, but not the stub inside the receiving
-part (0.4 fF on the net we checked). Each such net is charged the SDC's
-wire budget between units (``wire_delay``, which the script reads from the
-SDC) and nothing else. The script sets it with ``set_assigned_delay -net
--from <driver> -to <load>`` (OpenSTA's form of ``set_annotated_delay``) on
-every wire edge from a driver in one part to a load in another part, in the
-glue of the top, or back in the same part through its ports, at max in both
-scenes. At min the same edges get 0, because the SDC's min input delays
-hold no wire and a wire that was never built should not help hold. Edges
-from and to a port of the top get 0 at both ends, because the SDC's port
-delays hold their wire, and the clock is ideal at every part's clock port.
+neither layout reach from the driver to the load, and OpenSTA gives such a
+wire edge no delay. The driver still sees the extracted stub from itself to
+its part's port and the pin of the load, but not the stub inside the
+receiving part (0.4 fF on the net we checked). Each such net is charged the
+SDC's wire budget between units (``wire_delay``, which the script reads
+from the SDC) and nothing else. The script sets it with
+``set_assigned_delay -net -from <driver> -to <load>`` (OpenSTA's form of
+``set_annotated_delay``) at max in both scenes, on every wire edge from a
+driver in one part to a load in another part, in the glue of the top, or
+back in the same part through its ports. At min the same edges get 0,
+because the SDC's min input delays hold no wire and a wire that was never
+built should not help hold. Edges from and to a port of the top keep the 0
+that OpenSTA gives them, because the SDC's port delays hold their wire. On
+the clock port this makes the clock ideal at every part's clock port.
+
 Synthesis puts a buffer where a connecting unit drives two of its ports
 from one net (seven in ``jmd_sqrd``, one in ``jmd_sqrd_dp``). Such a buffer
 stands for wire, so the net into it is charged and the nets out of it are
@@ -500,7 +502,7 @@ worst slack of all paths and of the paths that cross a part boundary (those
 through a charged load), each with its start and end point and its full
 report, and the number of endpoints that fail setup and hold. It fails on
 any negative slack, on a missing layout, netlist or SPEF, and on any
-warning other than those from reading the libraries, which includes a SPEF
+warning other than those from reading the libraries, for example a SPEF
 line that names no net or pin of the netlist. ``SYN_LAYOUT_WORK`` names the
 folder that holds the ``pnr-<part>`` folders when they belong to another
 build, and ``SYN_STA_TOP`` names a connecting unit as a smaller top for a
