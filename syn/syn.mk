@@ -31,11 +31,6 @@ SYN_PARAMS_reduced_jmd_bmrg := STAGE 7
 SYN_PARAMS_full_jmd_sqrd_tree := N 8 W 42
 SYN_PARAMS_reduced_jmd_sqrd_tree := N 4 W 42
 SYN_PARAMS_reduced_jmd_page_pool := PAGES 64 OWNERS 4 FREE_PORTS 1
-# APR_SOFT_DELAY is set when jmd_apri joins the pipeline, so until then the
-# unit is synthesized at a delay near the pipeline's. The value is only a
-# constant in one subtraction.
-SYN_PARAMS_full_jmd_apri := SOFT_DELAY 300
-SYN_PARAMS_reduced_jmd_apri := SOFT_DELAY 160
 SYN_PARAMS_full_jmd_cmul := A_W 16 B_W 16 CONJ_A 0 PIPE 2
 SYN_PARAMS_reduced_jmd_cmul := $(SYN_PARAMS_full_jmd_cmul)
 
