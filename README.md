@@ -163,9 +163,9 @@ vector completions), the test says so in its output.
 | proofs at small sizes | every proof decided | 18 proofs, all unbounded (PDR or k-induction), see `doc/formal.rst` | `formal` |
 | deliberate one-line RTL faults of `dv/mutants/mutants.tsv` | 30 rows, each killed or shown equivalent, at most two waived | 30 rows: 26 killed (9 by an RTL assertion, 17 by a testbench check), M24 and M28 equivalent, M18 and M30 waived | `mutants` |
 | synthesis of the full build, every unit alone, slow corner, 400 MHz (see Implementation) | no negative setup slack, and every connection between units, chained through any feedthrough, fits the period | worst unit +467.2 ps (`jmd_sqrd`). `jmd_ingress`, `jmd_jobq`, `jmd_chst` and `jmd_level` from 3e7ca65 (worst +699.5 ps, `jmd_level`), the other units from one run on 740bb2c whose connection check paired 147 connections, none failing, worst +810.6 ps. The connections were not checked again with the four new units | `synth` |
-| layout of the reduced build part by part, 400 MHz, WC and BC (see Implementation) | every part: every net routed, no DRC, no negative setup or hold slack | fails: 35 of 37 parts laid out and passing, worst WC setup +339.5 ps (`jmd_bmrg`) and worst hold +1.5 ps (`jmd_lvl_cancel`, BC). `jmd_chst_qh_store` misses hold at BC (-13.4 ps), and `jmd_egress_store` stops in global routing (see known issues) | `pnr` |
+| layout of the reduced build part by part, 400 MHz, WC and BC (see Implementation) | every part: every net routed, no DRC, no negative setup or hold slack | the release RTL (915ab42) passes in all 37 parts, worst WC setup +339.5 ps (`jmd_bmrg`) and worst hold +1.5 ps (`jmd_lvl_cancel`, BC); `jmd_chst_qh_store` and `jmd_egress_store` were laid out on 915ab42 and the other parts on earlier commits with the same RTL. This tree is not laid out: the a priori input adds `jmd_apri` and changes the vector tag and mode that eleven parts read (see known issues) | `pnr` |
 | timing of the reduced build from its routed parts, each layout's parasitics on every instance and the SDC's 100 ps wire budget on every net between parts, setup at WC and hold at BC (see Implementation) | no negative setup or hold slack | not run on the full top, because most layouts of this tree are missing. On level stage 7 from its four layouts (aa10673): worst setup +331.7 ps and worst hold +1.2 ps, worst crossing setup +331.7 ps and hold +33.8 ps, no failing endpoint | `sta-reduced` (`SYN_STA_TOP=jmd_level_stage7`) |
-| gate level, reduced netlist synthesized by units and stitched (see Implementation) | one top-level test passes, control outputs known from X | the stitched netlist of this tree leaves reset with its 13 control outputs known over 2,219 cycles from X (`gate-reset-top`), and so do the four units that drive them, alone (`gate-reset`). The smoke test passes on the netlist in 702 cycles, as on the RTL (`gate-smoke`) | `gate-reset`, `gate-smoke`, `gate-reset-top` |
+| gate level, reduced netlist synthesized by units and stitched (see Implementation) | one top-level test passes, control outputs known from X | the stitched netlist of ba15c04, before the falling-edge write data of `jmd_chst_qh_store` and the a priori input, leaves reset with its 13 control outputs known over 2,219 cycles from X (`gate-reset-top`), and so do the four units that drive them, alone (`gate-reset`). The smoke test passes on the netlist in 702 cycles, as on the RTL (`gate-smoke`) | `gate-reset`, `gate-smoke`, `gate-reset-top` |
 
 The scheduler's own testbench gives the same targets with behavioural
 neighbours (`test-sched`): 25.22% worst window for one committed context,
@@ -209,15 +209,19 @@ feature, with its reason.
   cycles after its pages were free with 8 contexts competing (median 8 to 10
   cycles), and 5 to 8 cycles with one context (`test-top-llr_egress_short`,
   seeds 1 to 3).
-- `make sta-reduced` has not run on the full top. Most part layouts of this
-  tree are missing, the level stage layouts that exist predate the 23-bit
-  vector tag, and the layout of `jmd_apri` is built with SOFT_DELAY 160
-  while `jmd_top` instantiates it with 134, so `syn/gate/stitch.py` refuses
-  both (see Timing between parts in Implementation).
-- `make pnr` does not pass, so there is no release tag. `jmd_chst_qh_store`
-  misses hold by 13.4 ps at BC into its macros, and `jmd_egress_store` stops
-  in global routing with an overflow of 361 after three floorplans (see
-  Layout in Implementation).
+- `make sta-reduced` has not run on the full top, so there is no release
+  tag. It needs the layouts of every part of one tree on one machine, and
+  only some were there (see Timing between parts in Implementation). On
+  level stage 7 of the release RTL it passes.
+- `make pnr` has not run on this tree. The layouts of the release RTL pass,
+  but the a priori input adds `jmd_apri` (30,788 cells) and changes
+  `jmd_soft` (42,250 cells, above the 40,000 at which a unit is laid out by
+  parts), `jmd_sched`, `jmd_jobq`, `jmd_csr`, `jmd_ctx`, and the vector tag
+  and mode read by `jmd_ingress`, `jmd_bmrg`, `jmd_lvl_cancel`,
+  `jmd_chst_control`, `jmd_rot_operand` and `jmd_sqrd_job`. These parts have
+  no layout of this tree. Neither the full-build `make synth` nor the
+  gate-level runs (`gate-reset`, `gate-reset-top`, `gate-smoke`) have run on
+  this tree.
 - `test-sched-shortfall` fails and is listed in `KNOWN_FAIL`. With the
   egress read-out of every context held back in bursts and 11 pages for each
   committed context, seed 4 leaves context 1, one of three committed to 25%,
