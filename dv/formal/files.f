@@ -18,6 +18,7 @@ rtl/jmd_egress_chain.sv
 rtl/jmd_egress_store.sv
 rtl/jmd_egress.sv
 rtl/jmd_sched_apri.sv
+rtl/jmd_apri_chain.sv
 dv/formal/fifo_sva.sv
 dv/formal/arb_sva.sv
 dv/formal/pool_sva.sv
@@ -27,9 +28,11 @@ dv/formal/axi_sva.sv
 dv/formal/ingress_sva.sv
 dv/formal/egress_sva.sv
 dv/formal/claim_sva.sv
+dv/formal/apri_sva.sv
 dv/formal/page_shadow.sv
 dv/formal/ingress_props.sv
 dv/formal/egress_props.sv
+dv/formal/apri_props.sv
 dv/formal/tb_formal_reset.sv
 dv/formal/tb_formal_fifo.sv
 dv/formal/tb_formal_arb.sv
@@ -40,3 +43,4 @@ dv/formal/tb_formal_axi.sv
 dv/formal/tb_formal_ingress.sv
 dv/formal/tb_formal_egress.sv
 dv/formal/tb_formal_claim.sv
+dv/formal/tb_formal_apri.sv

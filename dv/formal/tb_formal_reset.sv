@@ -1,5 +1,7 @@
 // Random reset: held for the first cycles, then now and then in mid-traffic
-module tb_formal_reset (
+module tb_formal_reset #(
+    parameter int PERIOD = 1000
+) (
     input  logic i_clk,
     output logic o_rst_n
 );
@@ -15,7 +17,7 @@ module tb_formal_reset (
     if (hold > 0) begin
       hold    <= hold - 1;
       o_rst_n <= 1'b0;
-    end else if ($urandom_range(999) == 0) begin
+    end else if ($urandom_range(PERIOD - 1) == 0) begin
       hold    <= $urandom_range(1);
       o_rst_n <= 1'b0;
     end else begin

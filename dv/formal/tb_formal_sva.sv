@@ -41,6 +41,12 @@ module tb_formal_sva #(
   int   claim_spec;
   int   claim_waited;
   int   claim_faulted;
+  int   apri_freed;
+  int   apri_moved;
+  int   apri_caught_up;
+  int   apri_flushed;
+  int   apri_crowded;
+  int   apri_empty;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -214,6 +220,16 @@ module tb_formal_sva #(
       .o_faulted(claim_faulted)
   );
 
+  tb_formal_apri u_apri (
+      .i_clk      (clk),
+      .o_freed    (apri_freed),
+      .o_moved    (apri_moved),
+      .o_caught_up(apri_caught_up),
+      .o_flushed  (apri_flushed),
+      .o_crowded  (apri_crowded),
+      .o_empty    (apri_empty)
+  );
+
   // Every check must have had work to do
   function automatic bit exercised(string name, int hits);
     $display("%-28s %0d", name, hits);
@@ -262,6 +278,12 @@ module tb_formal_sva #(
     ok &= exercised("a priori speculative takes", claim_spec);
     ok &= exercised("a priori groups waiting", claim_waited);
     ok &= exercised("a priori faults", claim_faulted);
+    ok &= exercised("a priori frees beside a take", apri_freed);
+    ok &= exercised("a priori reads into next page", apri_moved);
+    ok &= exercised("a priori reads to writer end", apri_caught_up);
+    ok &= exercised("a priori flushes of pages", apri_flushed);
+    ok &= exercised("a priori frees, half pool held", apri_crowded);
+    ok &= exercised("a priori pool empty cycles", apri_empty);
     if (ok) begin
       $display("PASS");
     end else begin
