@@ -1,11 +1,13 @@
 Juvisy-MUD formal verification
 ==============================
 
-Nine units hold the properties that random simulation is most likely to
+Ten units hold the properties that random simulation is most likely to
 miss. The FIFO must lose, duplicate and reorder nothing, the round-robin
 arbiter must grant one requester and serve every request in bounded time, and
 the page pool shared by ``jmd_ingress`` and ``jmd_egress`` must give each page
-to one owner at a time, while those two units must free only pages they hold.
+to one owner at a time, while those two units and the page chains of the a
+priori buffer (``jmd_apri_chain`` in ``jmd_apri``, with a pool of its own)
+must free only pages they hold.
 The channel-state bank must take only legal transitions and keep its release
 flags right, the bitonic merge of ``jmd_bmrg`` must return a sorted list
 drawn from its inputs, and the AXI read master must never reuse an ID that is
@@ -13,9 +15,9 @@ still outstanding. The a priori check of the scheduler (``jmd_sched_apri``)
 must claim every stored a priori beat once, never claim a beat that is not
 stored, and pop a block end only with the block's last group. We prove each of
 them with SymbiYosys at small parameters,
-the page ownership of the two users at 2 contexts and 8 pages (see Page
-users), and check the same properties as concurrent SVA in a Verilator
-testbench with random stimulus.
+the page ownership of the three users at 2 contexts and 8 pages (see Page
+users and A priori page chains), and check the same properties as concurrent
+SVA in a Verilator testbench with random stimulus.
 
 Every proof wraps its unit in a harness module named after its file
 (``fifo_props`` in ``dv/formal/fifo_props.sv`` and so on) whose inputs are
@@ -57,9 +59,11 @@ of the SVA testbench included. The two chain tasks ran side by side at the end
 and used 222 s (ingress) and 188 s (egress) of process time. An earlier run of
 ``make formal-ingress-chain`` at a load average of about 22 stopped at TIMEOUT
 after 600 s, which is why the chain tasks have a limit of 1,200 s.
-``claim-ctx2`` was added later and has not run under ``make formal`` yet.
-Its time is from ``make JOBS=2 formal-claim-ctx2`` with one other SymbiYosys
-task beside it on the shared machine.
+``claim-ctx2`` and ``apri-pages`` were added later and have not run under
+``make formal`` yet. Their times are from ``make JOBS=2 formal-claim-ctx2``
+with one other SymbiYosys task beside it, and from ``make JOBS=2
+formal-apri-pages`` with a Verilator build of the SVA testbench beside it at
+a load average of about 10, on the shared machine.
 
 ================== ================= ================================ =============== ================== ====== =======
 task               unit              sizes                            engine          depth              result seconds
@@ -88,6 +92,8 @@ ingress-chain      jmd_ingress       2 contexts, 8 pages (4 shared),  smtbmc bit
 egress-chain       jmd_egress        2 contexts, 8 pages, packer cut  smtbmc bitwuzla unbounded, k = 1   proved 344
 claim-ctx2         jmd_sched_apri    2 contexts, 48 beats a context,  smtbmc yices    unbounded, k = 6   proved 112
                                      8-bit count
+apri-pages         jmd_apri_chain    2 contexts, 8 pages of 4 words,  smtbmc bitwuzla unbounded, k = 1   proved 109
+                                     4-byte beats
 ================== ================= ================================ =============== ================== ====== =======
 
 WIDTH 1025 is the narrowest word that makes a 4-deep ``jmd_fifo`` use its RAM
@@ -166,17 +172,22 @@ p_beat_once          jmd_axi_rd        every beat from the interconnect leaves t
 p_beat_only          jmd_axi_rd        no other beat leaves
 p_beat_request       jmd_axi_rd        each beat carries the context, tag and beat index of its request
 p_free_not_flushed   jmd_ingress,      no free names the context whose pages the pool flushes in that cycle
-                     jmd_egress
+                     jmd_egress,
+                     jmd_apri_chain
 p_flush_no_alloc     jmd_ingress,      no page is taken for the context the pool flushes in that cycle
-                     jmd_egress
-p_free_held          jmd_ingress,      every free names a page the unit holds (chain tasks)
-                     jmd_egress
+                     jmd_egress,
+                     jmd_apri_chain
+p_free_held          jmd_ingress,      every free names a page the unit holds (chain tasks). For
+                     jmd_egress,       ``jmd_apri_chain`` it also includes the check of ``p_free_owner``
+                     jmd_apri_chain
 p_free_owner         jmd_ingress,      that page was taken by the context that frees it (chain tasks)
                      jmd_egress
 p_free_not_taken     jmd_ingress,      no free names the page taken in the same cycle (chain tasks)
-                     jmd_egress
+                     jmd_egress,
+                     jmd_apri_chain
 p_alloc_not_held     jmd_ingress,      a page taken is not held already (chain tasks)
-                     jmd_egress
+                     jmd_egress,
+                     jmd_apri_chain
 p_page_reachable     jmd_ingress,      every held page lies in its context's chain between the reader and
                      jmd_egress        the newest page, or its free is on its way, or (ingress) the
                                        context waits for its pool flush (chain tasks)
@@ -341,6 +352,47 @@ The ``cover`` task of ``claim.sby`` reaches a pop after a group of more than
 one beat, a last group that waits for its beats with its end present, and an
 ``APRI_ERR`` fault, within 40 steps.
 
+A priori page chains
+--------------------
+
+``jmd_apri`` keeps the a priori beats of each context in a chain of pages
+taken from a pool of its own, which ``jmd_apri_chain`` manages. The writer of
+a context takes a new page when a beat finds its page full, and links the
+old page to it. The reader keeps a byte position that every vector read moves
+on, rounded up to the next beat at the end of a block. Once the reader has
+passed the last byte of a page, the page goes through a four-cycle free delay
+line, because the read-out may still read it. A reader that reaches the end
+of the writer's full page ends the chain and waits there, and the next beat
+starts a new chain on a fresh page.
+
+The harness ``apri_props`` uses the same ``page_shadow`` as the page users
+and keeps, for each context, the bytes stored and not yet passed by the
+reader. A beat adds its bytes (4 at the proof sizes), and a read subtracts
+the bytes it moves the reader by, rounding included. The properties are the
+five pool rules of the page users, with the owner check folded into
+``p_free_held``. That no page leaks is shown by the invariant ``h_reachable``
+rather than a property of its own: every held page whose free is not on its
+way lies in its context's chain between the reader and the writer, or waits
+for the pool flush of its context. For example, a context that has stored 10
+beats holds two pages, a full one of 8 beats and one with 2. When its
+reader passes byte 32, the first page enters the delay line and stays held,
+marked as in flight, until its free reaches the pool four cycles later.
+
+The unit takes its sizes from ``jmd_pkg``, so the task reads a copy of the
+reduced build's package in which ``dv/formal/apri_sizes.sed`` changed five
+lines: 2 contexts, ``LLR_DATA_W`` 32 (4-byte beats), pages of 4 words,
+``APR_WORDS`` 32 (8 pages) and 2 reserve pages. The task stops with an error
+unless all five lines changed. The memories are mapped to flops, and the
+proof closes by k-induction of depth 1 with bitwuzla. Its 18 ``h_*``
+invariants tie the reader and writer positions, the unread bytes, the links,
+the free delay line, the waiting pool flushes and the pool's free map, count,
+owners and per-owner counts to the shadow. At these sizes the task has 65
+assertions. The ``cover`` task of ``apri.sby`` (``make
+formal-apri-cover``) reaches a read to the writer's end in 9 steps, a read
+into the next page and the flush of a context with two pages in 10, a free
+in the cycle another context takes a page in 13, and a free with half the
+pool held in 19, in 24 s.
+
 Assumptions
 -----------
 
@@ -367,10 +419,16 @@ jmd_egress        reservations come at most every four cycles, for at least one 
                   ``o_words_avail``
 jmd_egress        the packer writes a word only where the writer of its context has an allocated slot
                   (a group's pages are taken at its reservation, long before its words arrive)
-jmd_ingress,      a page is taken only while the pool offers one (chain tasks only)
-jmd_egress
+jmd_ingress,      a page is taken only while the pool offers one (chain tasks and apri-pages only)
+jmd_egress,
+jmd_apri_chain
 jmd_ingress       the receiver sends no stored vector of a context that waits for its pool flush
                   (chain task only, proved by the rules task)
+jmd_apri_chain    reads come at most every four cycles, each of 1 to ``LLR_PER_VEC`` bytes, and a read
+                  with its rounding stays within the bytes stored and not yet read (``jmd_sched``
+                  issues a vector only once its bytes are stored)
+jmd_apri_chain    no beat or read names a context in the cycle of its flush, and a context stores
+                  nothing while its pool flush waits (its credits are taken by the flush)
 jmd_sched_apri    a context is flushed only while it does not run, and runs again a frame after its
                   flush at the earliest (``jmd_ctx`` enables only from DISABLED)
 jmd_sched_apri    a bank is loaded only while free, groups other than a block's last are full and stay
@@ -383,10 +441,11 @@ jmd_sched_apri    the stored count rises by at most one beat a cycle, up to the 
 The first rows are the rules the units' users keep, as the interface
 specification, the pool's and the merge's own comments and assertions state
 them. The rules tasks prove that ``jmd_ingress`` and ``jmd_egress`` keep the
-second pool rule. The last two rows are not rules of any user but facts of
-the units themselves, which the chain tasks assume. That a page is taken only
-while one is offered is not proved. It rests on the credit and space
-accounting of the two units, which their own assertions (``a_alloc_ready``,
+second pool rule. The two rows limited to the chain tasks are not rules of
+any user but facts of the units themselves, which those tasks assume. That
+a page is taken only while one is offered is not proved. It rests on the
+credit and space accounting of the three units, which their own assertions
+(``a_alloc_ready``,
 ``a_pool_covers_shared`` and ``a_pool_covers_entitlement``) check only in
 simulation. That the ingress receiver is quiet for a context that waits for
 its pool flush is proved by the rules task, but at the reduced build's sizes
@@ -468,6 +527,22 @@ full groups that wait for their beats, and ``APRI_ERR`` faults. The bench
 also runs the unit's own ``a_claim_within_stored``, ``a_pop_present`` and
 ``a_take_within_stored``.
 
+The a priori page chains also run at the full build's sizes (16 contexts,
+128 pages of 16 words, 16-byte beats), with the unit's own assertions, and
+with the proof harness and its ``h_*`` invariants on a copy of the unit. Each
+beat goes to a context that is below its limit of unread bytes (1 to 20
+pages, drawn anew now and then), does not wait for its pool flush, and has
+room in its page or finds one in the pool. Reads of 1 to 96 bytes come at
+most every four cycles, and about one in eight is rounded up to the next
+beat. The store and read rates change every thousand cycles or so, and now
+and then a context fills its page and pauses, so that its reader catches up
+with the writer. Because the pool takes 4,096 beats to fill, this bench draws
+its own reset about once every 20,000 cycles, and flushes each context about
+as often. Its counts are frees in a cycle in which another context takes a
+page, reads into the next page, reads to the writer's end, flushes of a
+context with two pages or more, frees with half the pool held, and cycles
+with the pool empty.
+
 The testbench is built twice. The second build (``sva-stray``) sets ``STRAY``,
 so that each pool port also frees a random page now and then, held or not,
 and about once in 2,000 cycles the page being allocated. The pool's own
@@ -525,6 +600,19 @@ claim one beat too far ``+ 1`` in the claim pointer update            FAIL p_cla
 last group without end ``i_apr_end_valid`` left out of ``last_ok``    FAIL p_last_end, step 9
 full group one short   ``have + 1 >= i_llrs`` in ``full_ok``          FAIL p_take_stored, step 9
 ====================== ============================================== =================================================
+
+The stale candidate fault of the pool was also run once against the a
+priori page bench, on a copy of the SVA testbench that keeps only that bench.
+With the units' own assertions and the proof harness left out, the run
+stopped at ``a_alloc_not_held`` of ``apri_sva`` at the sixth clock edge. With both
+in, the harness's ``h_candidate`` stopped it one edge earlier. Two faults of
+``jmd_apri_chain`` were run the same way, with both left out. A free that
+ignores the flush of its context stopped at ``a_free_not_flushed`` with seeds
+14 and 29 and at ``a_free_held`` with seeds 21, 24 and 51, and the other 55
+of seeds 1 to 60 passed, because a flush rarely meets a free on its way. A
+free of the writer's page in place of the reader's stopped at ``a_free_held``
+with seed 1. We have not seen ``a_free_not_taken`` or ``a_flush_no_alloc``
+fail, and the proof was not run on any of these faults.
 
 Apart from the two page-user rows, every proof that stopped at UNKNOWN is
 marked as bounded in the table, with the property that the bounded run found
@@ -587,7 +675,8 @@ Known limits
 * The drop and error marking of the AXI master (``o_beat_drop``,
   ``o_beat_error``) and its 4 KB rule are not among the properties.
 * The claim pointer is proved at 2 contexts with an 8-bit count and blocks
-  of up to 255 vectors only. The page ownership of ``jmd_apri`` has no SVA
-  twin in ``tb_formal_sva`` yet.
+  of up to 255 vectors only, and the page ownership of ``jmd_apri_chain`` at
+  2 contexts and 8 pages of 4 words only. At the full build's sizes both are
+  checked in simulation only.
 * ``jmd_bmrg`` is covered through its merge network only. Its tree, frame
   schedule and path gather are not proved.
