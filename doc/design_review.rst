@@ -525,8 +525,10 @@ Findings
        ``jmd_sched`` asserts that the claim never passes the stored count.
      - ``test-top-apri_withheld`` (two flagged blocks back to back with the
        second one's a priori LLRs withheld, and a 32-vector block with only
-       its first group's LLRs sent, every LLR checked). Not yet written or
-       run.
+       its first group's LLRs sent, every LLR checked) passes on both
+       builds at seeds 1 to 3. The second group does not issue until its
+       beats are sent. ``make formal-claim-ctx2`` proves the claim pointer
+       unbounded at two contexts.
    * - AP-2
      - The latency rows of ``units.rst`` already add up to 400 cycles, and
        the a priori arithmetic adds to the soft stage a 16-entry sort (10
@@ -541,8 +543,10 @@ Findings
        that ``p_i`` is a 16-term sum that overlaps the scaling multiply.
      - ``test-top-apri_latency`` (one flagged context alone) and
        ``test-top-apri_latency_loaded`` (the same with the other contexts
-       flagged and backlogged), each at K 16 against 400 cycles. Not yet
-       written or run.
+       flagged and backlogged), each at K 16 against 400 cycles, pass at
+       seeds 1 to 3 with 350 cycles alone and 350 cycles loaded in the full
+       build. ``jmd_soft`` grew by one cycle (a one-cycle compare of every
+       pair of list entries instead of a sorting network).
    * - AP-3
      - Every context flagged at Nt 8, 64QAM and full rate sends 0.75 beats
        a cycle, three beats a frame, each of a different context. With one
@@ -560,8 +564,10 @@ Findings
        from the queue.
      - ``test-top-apri_rate16`` (all 16 contexts flagged at full rate,
        beats of three contexts interleaved in every frame) and
-       ``test-top-apri_halfword`` (blocks of one and 25 beats). Not yet
-       written or run.
+       ``test-top-apri_halfword`` (blocks of one and 25 beats) pass on both
+       builds at seeds 1 to 3, at 4.000 cycles per vector in the full build
+       with beats of three contexts in every frame. ``test-apri`` fills the
+       write queue to its depth of 9 in the full build.
    * - AP-4
      - Flagged descriptors A and B are read ahead and ``DRAIN`` is written.
        B is checked but not processed, and its a priori block is already
@@ -575,7 +581,8 @@ Findings
        end of every a priori block it has sent for the context.
      - ``test-top-apri_drain`` (a drain with a stored but unprocessed
        flagged block, ``ENABLE``, then a block of the same length, every
-       LLR checked). Not yet written or run.
+       LLR checked) passes on both builds at seeds 1 to 3, with two
+       flagged blocks left unprocessed and their a priori LLRs stored.
    * - AP-5
      - (a) Counted in beats alone, an a priori block for Nt 3, QPSK and 100
        vectors (600 LLRs in 38 beats) could not be told from one for 101
@@ -588,4 +595,7 @@ Findings
        each checked when its flagged block comes up. A fifth block end
        faults the context with ``APRI_ERR``.
      - ``test-top-apri_length`` (short and long a priori blocks, a partial
-       last beat, a fifth block end ahead). Not yet written or run.
+       last beat, a fifth block end ahead) passes on both builds at seeds 1
+       to 3. No vector issues when the a priori block has already ended
+       with the wrong length, and exactly 32 when it ends wrong after two
+       groups.
