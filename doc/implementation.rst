@@ -286,7 +286,15 @@ another is therefore timed only in pieces by these runs (see Timing between
 parts).
 
 The layouts with the 101 ps budget follow, each from the commit named. The
-cell counts here are those of the placed design.
+cell counts here are those of the placed design. They are the layouts of the
+release RTL, 915ab42, before the a priori input. The a priori input adds
+``jmd_apri`` and changes ``jmd_soft``, ``jmd_sched``, ``jmd_jobq``,
+``jmd_csr`` and ``jmd_ctx``, and the vector tag and block mode in
+``jmd_pkg.sv`` that ``jmd_ingress``, ``jmd_bmrg``, ``jmd_lvl_cancel``,
+``jmd_chst_control``, ``jmd_rot_operand`` and ``jmd_sqrd_job`` read, so these
+parts have no layout of this tree yet. The other parts read none of the
+changed RTL apart from new types and parameters of ``jmd_pkg.sv`` that they
+do not use.
 
 +--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
 | part                           | cells  | utilization | WC setup / hold    | BC setup / hold    | DRC | unrouted | commit  | make target                 |
@@ -368,7 +376,7 @@ cell counts here are those of the placed design.
 
 Every run passes. The flow runs with its stock runtime settings. The
 parts from 740bb2c were laid out on that commit, whose RTL and flow files
-are those of this tree for those parts. The rows of ``jmd_chst_qh_store`` and
+are those of 915ab42 for those parts. The rows of ``jmd_chst_qh_store`` and
 ``jmd_egress_store`` come from 915ab42, which changed them, and those of
 ``jmd_lvl_enumerate``, ``jmd_lvl_metric``, ``jmd_jobq`` and ``jmd_ingress``
 from the commits that last changed them. ``jmd_lvl_metric`` laid out again on
@@ -379,7 +387,7 @@ flow's default. ``jmd_lvl_metric`` started on 53fa36c, and the work tree
 moved to f0d36f8 during its synthesis, so its later stages read the
 ``syn/config.mk`` of f0d36f8, which differs only in those settings. The
 other rows come from earlier commits whose flow inputs for that part are
-the same. ``git diff`` from each of them to this tree touches none of the
+the same. ``git diff`` from each of them to 915ab42 touches none of the
 RTL files the part reads, ``syn/flow.sh`` in its layout mode or
 ``syn/layout_check.tcl``. For ``jmd_bmrg`` it also shows ``jmd_pkg.sv``,
 and in ``syn/config.mk`` and ``syn/constraint.sdc`` the die sizes of other
@@ -549,7 +557,5 @@ target 2 min 9 s, most of it in ``make synth-connect``. The same target with
 Two things stand in the way of the full run besides the missing layouts.
 The current tree's vector tag is 23 bits wide against the 22 of these
 layouts, so ``syn/gate/stitch.py`` refuses them (``u_bmrg.i_head_tag``) until
-the level stage parts are laid out again. And ``syn/syn.mk`` builds
-``jmd_apri`` with SOFT_DELAY 160, while ``jmd_top`` instantiates it with the
-default of ``APR_SOFT_DELAY`` (134 in the reduced build), so its layout will
-match no instance.
+the level stage parts are laid out again. ``jmd_apri`` is laid out with the
+package's ``APR_SOFT_DELAY``, as ``jmd_top`` instantiates it.
