@@ -490,9 +490,9 @@ context states, enable, drain, reset            ``ctx_reset``, ``drain``, ``rel_
                                                 ``ctl_stop``
 no descriptor read while DRAINING, drain        ``rel_drain``                                yes
 waits for LLR credits, RESET while DRAINING
-descriptors read before a DRAIN checked in      ``rules_drain``                              yes, but a clear and abort before the
-ring order, a bad one faults the context                                                     fault in ring order only by the
-before the drain's clear and abort                                                           assertion ``a_drain_flush_checked``
+descriptors read before a DRAIN checked in      ``rules_drain``                              yes
+ring order, a bad one faults the context
+before the drain's clear and abort
 commands that do not apply are ignored          ``rel_regs``, ``rel_ring_err``,              yes
                                                 ``corner_reset_access``, ``ctl_stop``
 epoch                                           ``ctx_reset``, ``rel_regs`` (wraps),         yes
@@ -521,6 +521,26 @@ reset frees sample and egress space             ``rel_reset_frees``             
 LLR abort after a reset cuts a block, no beat   ``ports_llr_reset``, ``llr_reset_cut``,      yes
 until ENABLE, no credit spent on a discarded    ``soak``
 beat
+a block whose every vector is dropped faults    ``rules_dropped_block``                      yes
+with ``LEN_ERR`` after the groups ahead
+a priori LLRs in every mode, extrinsic output   ``apri_modes``, ``apri_mixed``               yes
+a priori LLRs of 0 give the unflagged LLRs      ``apri_zero``                                yes
+Nt 2, QPSK, K 16 equal to exhaustive max-log    ``apri_exhaustive`` (full build)             yes
+with a priori LLRs
+a priori LLRs of +127, -127 and -128            ``apri_saturate``                            yes
+flagged and unflagged blocks, mode change       ``apri_mixed``                               yes
+a flagged group waits for its a priori beats    ``apri_withheld``                            yes
+a priori blocks ending on a half word           ``apri_halfword``                            yes
+drain discards stored a priori blocks           ``apri_drain``                               yes
+``APRI_ERR``: short, long, partial last beat,   ``apri_length``                              yes
+fifth block end, ``STAT_APR_LEN``
+a priori beats without credit dropped,          ``apri_drops``                               yes
+``STAT_APR_DROP``
+one decoder withholding a priori LLRs           ``apri_withhold``                            yes
+a priori credit clear at a context reset        ``apri_ctx_reset``                           yes
+global reset, a priori beat in the first cycle  ``apri_global_reset``                        yes
+rate and latency with every context flagged     ``apri_rate16``, ``apri_latency``,           yes
+                                                ``apri_latency_loaded``
 =============================================== ============================================ ==================================
 
 The rows of the table of concurrent requests:
