@@ -120,13 +120,14 @@ struct Build {
   static constexpr int64_t kMetricSat = (int64_t(1) << kMetricW) - 1;
   static constexpr int kSurvW = 1 + kMetricW + kLevels * kSymW;
   // vec_tag_t: ctx, bank, epoch, seq, grp_first, grp_last, blk_last, nt, mod, k
-  static constexpr int kTagW = kCtxW + 1 + 4 + 4 + 1 + 1 + 1 + 4 + 2 + 2;
-  static constexpr int kTagK = 0;
-  static constexpr int kTagMod = 2;
-  static constexpr int kTagNt = 4;
-  static constexpr int kTagBlkLast = 8;
-  static constexpr int kTagBank = 19;
-  static constexpr int kTagCtx = 20;
+  static constexpr int kTagW = kCtxW + 1 + 4 + 4 + 1 + 1 + 1 + 4 + 2 + 2 + 1;
+  static constexpr int kTagApri = 0;
+  static constexpr int kTagK = 1;
+  static constexpr int kTagMod = 3;
+  static constexpr int kTagNt = 5;
+  static constexpr int kTagBlkLast = 9;
+  static constexpr int kTagBank = 20;
+  static constexpr int kTagCtx = 21;
 };
 
 }  // namespace tb

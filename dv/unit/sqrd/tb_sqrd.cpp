@@ -98,6 +98,7 @@ uint64_t pack_job(const Job &j) {
     v |= (field & ((uint64_t(1) << width) - 1)) << pos;
     pos += width;
   };
+  put(0, 1);
   put(uint64_t(j.mode.clamp), 7);
   put(uint64_t(j.mode.llr_scale), 8);
   put(uint64_t(j.k_code), 2);
