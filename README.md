@@ -265,3 +265,29 @@ feature, with its reason.
 - The last level stage is about 181,000 cells, so the full build is up to
   about 3.9 million cells. Most of a stage is the survivors' symbol paths and
   the merge network.
+- The extrinsic mutual-information target is weak at its operating point.
+  At the SNR of SER 1e-2 the channel alone gives about 0.99 bit, so a
+  bit-exact model that ignored its a priori LLRs would still come within
+  0.02 bit. The exhaustive comparisons of `test-model` and
+  `test-top-apri_exhaustive` pin the arithmetic down instead.
+- An output LLR depends only on the smallest a posteriori metric on each
+  side of its bit, so the stability of the re-sort for equal metrics and
+  the 8191 limit on the scaled channel difference never show in the LLRs.
+  The assertions of `jmd_soft_sort` check the order, and `test-model`
+  checks it through the model's trace.
+- When the soft store's permutation names one user twice, the model's
+  a priori soft output gives the user that no stream names the clamp value,
+  while the RTL and the release model give 0. A QR always writes a true
+  permutation, so only the unit testbench of `jmd_soft` reaches this, and it
+  takes those positions from the release model.
+- The specification does not say whether vectors that were issued before a
+  fault but not yet packed still leave, nor what becomes of an uncredited
+  a priori beat sent in the cycle its credit is granted. The tests avoid
+  both cases.
+- `test-top-iso_committed_bursty` stresses the committed context little.
+  The flooding contexts' sinks withhold about 87% of the time, so the
+  committed context gets about 33% of the slots.
+- The a priori input has not been synthesized in the full build
+  (`make synth`), only in the reduced one (`jmd_apri` 30,788 cells,
+  +1598.8 ps; `jmd_soft` 42,250 cells, +547.2 ps; `jmd_sched` 17,011 cells,
+  +1285.5 ps, each from `make synth-reduced-<unit>`).
