@@ -149,8 +149,8 @@ vector completions), the test says so in its output.
 | every context committed, the sum of `2 R + 3` at its bound of 512, all backlogged, every 16,384-cycle window | at least `R`/256 each | 1.009 of `R` worst (context 0 at `R` = 116) | `test-top-iso_committed_all` |
 | wait for the next group after a 25% commitment is removed, 15 contexts of weight 16 flooding | 1,152 cycles (the specification's bound) | 552 cycles worst over 3 removals | `test-top-rate_removed` |
 | `RATE` writes outside the committed region | refused, register unchanged, `EVENT.RATE_ERR` | every such write refused, every write inside taken | `test-top-rate_refused` |
-| group issue to last LLR beat, K 16, alone | 400 cycles | 346 (QPSK), 348 (64QAM, Nt 8) cycles worst over 8 groups, seed 1 (356 and 358 from the last sample beat) | `test-top-latency` |
-| the same with the 15 other contexts backlogged | 400 cycles | 348 cycles worst over all 983 groups of the 16 contexts, seed 1 | `test-top-iso_latency_loaded` |
+| group issue to last LLR beat, K 16, alone | 400 cycles | 348 (QPSK), 350 (64QAM, Nt 8) cycles worst over 8 groups, seed 1 (357 and 358 from the last sample beat) | `test-top-latency` |
+| the same with the 15 other contexts backlogged | 400 cycles | 350 cycles worst over all 983 groups of the 16 contexts, seed 1 | `test-top-iso_latency_loaded` |
 | sorted QR, 16 x 8 with write-back | 384 cycles | 351 cycles worst | `test-sqrd-full` |
 | level stage latency (lvl and bmrg) | 18 cycles | 16 cycles (15 in the reduced build) | `test-lvl` |
 | sustained rate, all 16 contexts flagged with a priori LLRs supplied, Nt 8, 64QAM, beats of three contexts in every frame | 4 cycles per vector | 4.000 cycles per vector over 2,534 to 2,550 vectors, seeds 1 to 3 (from LLR vector completions) | `test-top-apri_rate16` |
