@@ -79,9 +79,9 @@ Measured by ``make coverage`` in ``.ci/run`` on this tree. Every test of
 ======================================== ===================== =====================
 figure                                   lines                 branches
 ======================================== ===================== =====================
-each statement once, after exclusions    98.98 % (2425/2450)   99.12 % (1018/1027)
-each parameterization, after exclusions  98.79 % (2114/2140)   96.81 % (2729/2819)
-each parameterization, no exclusions     76.33 % (2315/3033)   94.54 % (2963/3134)
+each statement once, after exclusions    99.00 % (2761/2789)   99.26 % (1208/1217)
+each parameterization, after exclusions  98.75 % (2284/2313)   97.05 % (2928/3017)
+each parameterization, no exclusions     76.63 % (2508/3273)   94.69 % (3193/3372)
 ======================================== ===================== =====================
 
 The first row is the one held against the 90 % target. The last row is what
@@ -100,22 +100,28 @@ file                         lines                branches
 ``common/jmd_ram_1r1w.sv``   100.00 % (1/1)       100.00 % (4/4)
 ``common/jmd_ram_sp.sv``     100.00 % (1/1)       100.00 % (4/4)
 ``common/jmd_rr_arb.sv``     100.00 % (6/6)       100.00 % (6/6)
+``jmd_apri.sv``              100.00 % (1/1)       100.00 % (2/2)
+``jmd_apri_chain.sv``        100.00 % (48/48)     100.00 % (24/24)
+``jmd_apri_credit.sv``       100.00 % (50/50)     92.86 % (13/14)
+``jmd_apri_delay.sv``        100.00 % (4/4)       100.00 % (12/12)
+``jmd_apri_read.sv``         100.00 % (36/36)     100.00 % (50/50)
+``jmd_apri_rx.sv``           100.00 % (41/41)     96.15 % (25/26)
+``jmd_apri_write.sv``        100.00 % (15/15)     100.00 % (14/14)
 ``jmd_axi_rd.sv``            100.00 % (30/30)     96.43 % (27/28)
 ``jmd_bitonic_merge.sv``     100.00 % (2/2)       100.00 % (2/2)
 ``jmd_bmrg.sv``              100.00 % (55/55)     100.00 % (34/34)
 ``jmd_chst_bank.sv``         100.00 % (13/13)     100.00 % (18/18)
 ``jmd_chst_control.sv``      100.00 % (22/22)     100.00 % (2/2)
-``jmd_chst_qh_store.sv``     100.00 % (6/6)       100.00 % (4/4)
-``jmd_chst_row_store.sv``    100.00 % (10/10)     no branch points
-``jmd_csr.sv``               100.00 % (112/112)   100.00 % (64/64)
+``jmd_chst_qh_store.sv``     100.00 % (8/8)       100.00 % (4/4)
+``jmd_csr.sv``               100.00 % (117/117)   100.00 % (66/66)
 ``jmd_csr_axil.sv``          100.00 % (12/12)     100.00 % (20/20)
-``jmd_ctx.sv``               100.00 % (72/72)     100.00 % (26/26)
+``jmd_ctx.sv``               100.00 % (75/75)     96.67 % (29/30)
 ``jmd_egress_chain.sv``      100.00 % (38/38)     100.00 % (18/18)
 ``jmd_egress_out.sv``        100.00 % (56/56)     100.00 % (22/22)
 ``jmd_egress_pack.sv``       100.00 % (26/26)     100.00 % (36/36)
 ``jmd_egress_rsv.sv``        100.00 % (89/89)     100.00 % (52/52)
 ``jmd_egress_store.sv``      100.00 % (17/17)     100.00 % (16/16)
-``jmd_ingress.sv``           100.00 % (116/116)   98.72 % (77/78)
+``jmd_ingress.sv``           100.00 % (116/116)   100.00 % (78/78)
 ``jmd_ingress_credit.sv``    100.00 % (53/53)     92.86 % (13/14)
 ``jmd_ingress_rx.sv``        100.00 % (17/17)     100.00 % (20/20)
 ``jmd_jobq.sv``              100.00 % (22/22)     100.00 % (14/14)
@@ -123,18 +129,19 @@ file                         lines                branches
 ``jmd_lvl_cancel.sv``        100.00 % (50/50)     100.00 % (14/14)
 ``jmd_lvl_enumerate.sv``     100.00 % (82/82)     100.00 % (16/16)
 ``jmd_lvl_metric.sv``        100.00 % (32/32)     100.00 % (12/12)
-``jmd_merge_cell.sv``        no line points       100.00 % (4/4)
 ``jmd_page_pool.sv``         100.00 % (21/21)     100.00 % (18/18)
 ``jmd_rot_operand.sv``       100.00 % (24/24)     100.00 % (18/18)
 ``jmd_rot_sum.sv``           90.48 % (38/42)      100.00 % (2/2)
 ``jmd_rsqrt.sv``             100.00 % (12/12)     95.83 % (23/24)
-``jmd_rsqrt_table.sv``       100.00 % (581/581)   no branch points
-``jmd_sched.sv``             98.24 % (167/170)    100.00 % (74/74)
+``jmd_sched.sv``             98.29 % (172/175)    100.00 % (74/74)
+``jmd_sched_apri.sv``        100.00 % (46/46)     100.00 % (24/24)
 ``jmd_sched_share.sv``       95.70 % (89/93)      100.00 % (36/36)
-``jmd_soft.sv``              100.00 % (79/79)     94.83 % (55/58)
+``jmd_soft.sv``              100.00 % (81/81)     98.08 % (51/52)
+``jmd_soft_prior.sv``        100.00 % (44/44)     100.00 % (14/14)
+``jmd_soft_sort.sv``         100.00 % (37/37)     100.00 % (10/10)
 ``jmd_sqrd_accum.sv``        68.42 % (13/19)      100.00 % (14/14)
 ``jmd_sqrd_ctrl.sv``         100.00 % (156/156)   97.92 % (47/48)
-``jmd_sqrd_job.sv``          100.00 % (28/28)     100.00 % (32/32)
+``jmd_sqrd_job.sv``          89.29 % (25/28)      100.00 % (32/32)
 ``jmd_sqrd_lane.sv``         87.76 % (43/49)      100.00 % (2/2)
 ``jmd_sqrd_load.sv``         100.00 % (35/35)     100.00 % (24/24)
 ``jmd_sqrd_matrix.sv``       100.00 % (4/4)       100.00 % (12/12)
@@ -142,7 +149,6 @@ file                         lines                branches
 ``jmd_sqrd_result.sv``       100.00 % (8/8)       100.00 % (12/12)
 ``jmd_sqrd_scalar.sv``       94.29 % (33/35)      96.43 % (27/28)
 ``jmd_sqrd_tag.sv``          100.00 % (20/20)     100.00 % (2/2)
-``jmd_sqrd_tree.sv``         100.00 % (5/5)       no branch points
 ``jmd_sqrd_wb.sv``           100.00 % (41/41)     100.00 % (10/10)
 ``jmd_top.sv``               100.00 % (1/1)       100.00 % (2/2)
 ============================ ==================== ====================

@@ -95,10 +95,9 @@ jobs at a time as `nproc` gives, unless `JOBS` is set, and prints the output of
 each job in one piece. The full-build harness library carries the coverage
 points, so `make coverage` reads the runs of `make test` instead of building
 and running the design again. On a clean clone with an empty HOME, `.ci/run`
-took 724 s with `JOBS=4` on the eight-core machine it was measured on,
-while a layout run and a gate-level simulation shared the machine. A
-machine with fewer cores runs fewer jobs at a time and takes longer (not
-measured). Other targets:
+took 21 min 9 s with `JOBS=4` on the eight-core machine it was measured on,
+while two layout runs shared the machine. A machine with fewer cores runs
+fewer jobs at a time and takes longer (not measured). Other targets:
 
 | target | what it does |
 | --- | --- |
@@ -159,9 +158,9 @@ vector completions), the test says so in its output.
 | extrinsic mutual information of the bit-exact against the double model, Gaussian a priori LLRs of I_A 0, 0.5 and 0.9, 8 x 16, 64QAM, K 16, SNR of SER 1e-2, both channels | 0.02 bit | 0.00015 bit worst (LLR scale 16), 0.00005 bit (LLR scale 64) | `accuracy-apriori` |
 | fixed-point SER gap at SER 1e-2, 8 x 16, 64QAM, K 16, i.i.d. Rayleigh | 0.2 dB | 0.001 dB | `accuracy` |
 | the same on the coupled-beam channel of `doc/model.rst` | 0.2 dB | 0.001 dB | `accuracy` |
-| RTL line and branch coverage, top-level tests, and the test plan's cover points | 90%, every point | 98.98% lines, 99.12% branches, 9 of 9 points and 63 of 63 mode bins | `coverage` |
-| proofs at small sizes | every proof decided | 18 proofs, all unbounded (PDR or k-induction), see `doc/formal.rst` | `formal` |
-| deliberate one-line RTL faults of `dv/mutants/mutants.tsv` | 30 rows, each killed or shown equivalent, at most two waived | 30 rows: 26 killed (9 by an RTL assertion, 17 by a testbench check), M24 and M28 equivalent, M18 and M30 waived | `mutants` |
+| RTL line and branch coverage, top-level tests, and the test plan's cover points | 90%, every point | 99.00% lines, 99.26% branches, 9 of 9 points and 63 of 63 mode bins | `coverage` |
+| proofs at small sizes | every proof decided | 20 proofs, all unbounded (PDR or k-induction), see `doc/formal.rst` | `formal` |
+| deliberate one-line RTL faults of `dv/mutants/mutants.tsv` | 30 rows, each killed or shown equivalent, at most two waived | 37 rows (30 drawn first, later draws added): 32 killed (13 by an RTL assertion, 18 by a testbench check, 1 by the cycle watchdog), M24, M28 and M40 equivalent, M18 and M30 waived | `mutants` |
 | synthesis of the full build, every unit alone, slow corner, 400 MHz (see Implementation) | no negative setup slack, and every connection between units, chained through any feedthrough, fits the period | worst unit +467.2 ps (`jmd_sqrd`). `jmd_ingress`, `jmd_jobq`, `jmd_chst` and `jmd_level` from 3e7ca65 (worst +699.5 ps, `jmd_level`), the other units from one run on 740bb2c whose connection check paired 147 connections, none failing, worst +810.6 ps. The connections were not checked again with the four new units | `synth` |
 | layout of the reduced build part by part, 400 MHz, WC and BC (see Implementation) | every part: every net routed, no DRC, no negative setup or hold slack | the release RTL (915ab42) passes in all 37 parts, worst WC setup +339.5 ps (`jmd_bmrg`) and worst hold +1.5 ps (`jmd_lvl_cancel`, BC); `jmd_chst_qh_store` and `jmd_egress_store` were laid out on 915ab42 and the other parts on earlier commits with the same RTL. This tree is not laid out: the a priori input adds `jmd_apri` and changes the vector tag and mode that eleven parts read (see known issues) | `pnr` |
 | timing of the reduced build from its routed parts, each layout's parasitics on every instance and the SDC's 100 ps wire budget on every net between parts, setup at WC and hold at BC (see Implementation) | no negative setup or hold slack | not run on the full top, because most layouts of this tree are missing. On level stage 7 from its four layouts (aa10673): worst setup +331.7 ps and worst hold +1.2 ps, worst crossing setup +331.7 ps and hold +33.8 ps, no failing endpoint | `sta-reduced` (`SYN_STA_TOP=jmd_level_stage7`) |
