@@ -379,8 +379,10 @@ parts from 740bb2c were laid out on that commit, whose RTL and flow files
 are those of 915ab42 for those parts. The rows of ``jmd_chst_qh_store`` and
 ``jmd_egress_store`` come from 915ab42, which changed them, and those of
 ``jmd_lvl_enumerate``, ``jmd_lvl_metric``, ``jmd_jobq`` and ``jmd_ingress``
-from the commits that last changed them. ``jmd_lvl_metric`` laid out again on
-915ab42 gives exactly the figures of its row. In
+from the commits that last changed them. Laid out again on 915ab42,
+``jmd_lvl_enumerate``, ``jmd_lvl_metric``, ``jmd_chst_row_lower``,
+``jmd_chst_row_upper``, ``jmd_sqrd_lane`` and ``jmd_sqrd_result`` give
+exactly the cell counts and slacks of their rows. In
 ``syn/config.mk`` it shows the settings of other parts, and the hold margin
 of ``jmd_jobq``, which this file now sets to 0 for every other part, the
 flow's default. ``jmd_lvl_metric`` started on 53fa36c, and the work tree
