@@ -49,36 +49,43 @@ Unit synthesis
 --------------
 
 Every unit of the full build is synthesized alone and timed at the slow
-corner at 400 MHz. The rows of ``jmd_ingress``, ``jmd_jobq``, ``jmd_chst``
-and ``jmd_level`` come from ``make synth-<unit>`` on commit 3e7ca65, whose
-RTL of these units is that of this tree. The other rows come from one
-``make synth`` on commit 740bb2c, which took 2 h 32 min beside the layouts,
-and ``git diff`` from 740bb2c to this tree touches none of their RTL files.
-The report step of that run paired the connections between units with
-``syn/ports.py``. It has not been run again over the four new timing logs.
+corner at 400 MHz. The rows of ``jmd_apri``, ``jmd_soft``, ``jmd_sched``,
+``jmd_jobq``, ``jmd_csr`` and ``jmd_ctx``, the units that the a priori input
+adds or changes, come from ``make synth-<unit>`` on 153827f, whose RTL is
+this tree's. The rows of ``jmd_ingress``, ``jmd_chst`` and ``jmd_level``
+come from ``make synth-<unit>`` on commit 3e7ca65, and the other rows from
+one ``make synth`` on commit 740bb2c, which took 2 h 32 min beside the
+layouts. These units predate the a priori input, which adds one bit to the
+vector tag and the block mode that they carry, and they were not
+synthesized again. The report step of the run on 740bb2c paired the
+connections between units with ``syn/ports.py``. It has not been run again
+over the newer timing logs, because no one synthesis of every unit of one
+tree has been run since.
 
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
 | unit                                | cells               | area (um^2, macros included) | worst setup slack | feedthroughs | make target           |
 +=====================================+=====================+==============================+===================+==============+=======================+
-| ``jmd_csr``                         | 30,383              | 3,748.3                      | +1414.1 ps        | 4            | ``synth-jmd_csr``     |
+| ``jmd_csr``                         | 32,342              | 3,972.9                      | +1330.2 ps        | 4            | ``synth-jmd_csr``     |
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
-| ``jmd_ctx``                         | 18,819              | 2,584.7                      | +1744.1 ps        | 0            | ``synth-jmd_ctx``     |
+| ``jmd_ctx``                         | 27,373              | 3,638.2                      | +1653.0 ps        | 0            | ``synth-jmd_ctx``     |
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
-| ``jmd_jobq``                        | 48,348 (10 macros)  | 9,398.3                      | +1254.0 ps        | 1            | ``synth-jmd_jobq``    |
+| ``jmd_jobq``                        | 48,486 (10 macros)  | 9,432.3                      | +1315.2 ps        | 1            | ``synth-jmd_jobq``    |
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
 | ``jmd_sqrd``                        | 337,489             | 43,825.2                     | +467.2 ps         | 2            | ``synth-jmd_sqrd``    |
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
 | ``jmd_chst``                        | 119,662 (23 macros) | 53,354.2                     | +1529.1 ps        | 6            | ``synth-jmd_chst``    |
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
-| ``jmd_sched``                       | 45,469              | 5,348.8                      | +944.8 ps         | 1            | ``synth-jmd_sched``   |
+| ``jmd_sched``                       | 60,674              | 7,368.9                      | +930.7 ps         | 1            | ``synth-jmd_sched``   |
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
 | ``jmd_ingress``                     | 39,369 (17 macros)  | 52,283.4                     | +844.0 ps         | 0            | ``synth-jmd_ingress`` |
++-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
+| ``jmd_apri``                        | 91,806 (14 macros)  | 35,528.6                     | +1115.1 ps        | 0            | ``synth-jmd_apri``    |
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
 | ``jmd_rot``                         | 265,210             | 33,935.1                     | +743.2 ps         | 3            | ``synth-jmd_rot``     |
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
 | ``jmd_level``, stage 15 (one of 16) | 179,514             | 21,995.8                     | +699.5 ps         | 4            | ``synth-jmd_level``   |
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
-| ``jmd_soft``                        | 37,500              | 4,362.4                      | +777.5 ps         | 0            | ``synth-jmd_soft``    |
+| ``jmd_soft``                        | 129,667             | 15,123.4                     | +603.9 ps         | 0            | ``synth-jmd_soft``    |
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
 | ``jmd_egress``                      | 84,359 (4 macros)   | 21,133.7                     | +1323.5 ps        | 0            | ``synth-jmd_egress``  |
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
@@ -86,12 +93,13 @@ The report step of that run paired the connections between units with
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
 
 No unit has negative setup slack. Counting stage 15 sixteen times, the full
-build is at most 3,898,834 cells. ``syn/ports.py`` over the eleven timing
+build is at most 4,108,663 cells, of which the a priori input adds 209,829
+(``jmd_apri`` and the growth of the changed units). ``syn/ports.py`` over the eleven timing
 logs of the run on 740bb2c pairs 147 connections between units, 31 of them
 chained through a feedthrough, and none fails. The worst is a chain from
 ``jmd_rot`` through the ``jmd_chst`` write-ready feedthrough into
-``jmd_sqrd`` at +810.6 ps. The four units synthesized again list as many
-feedthroughs as before.
+``jmd_sqrd`` at +810.6 ps. The units synthesized again list as many
+feedthroughs as before, and ``jmd_apri`` has none.
 
 Parts
 -----
