@@ -161,7 +161,7 @@ vector completions), the test says so in its output.
 | RTL line and branch coverage, top-level tests, and the test plan's cover points | 90%, every point | 99.00% lines, 99.26% branches, 9 of 9 points and 63 of 63 mode bins | `coverage` |
 | proofs at small sizes | every proof decided | 20 proofs, all unbounded (PDR or k-induction), see `doc/formal.rst` | `formal` |
 | deliberate one-line RTL faults of `dv/mutants/mutants.tsv` | 30 rows, each killed or shown equivalent, at most two waived | 37 rows (30 drawn first, later draws added): 32 killed (13 by an RTL assertion, 18 by a testbench check, 1 by the cycle watchdog), M24, M28 and M40 equivalent, M18 and M30 waived | `mutants` |
-| synthesis of the full build, every unit alone, slow corner, 400 MHz (see Implementation) | no negative setup slack, and every connection between units, chained through any feedthrough, fits the period | worst unit +467.2 ps (`jmd_sqrd`). `jmd_ingress`, `jmd_jobq`, `jmd_chst` and `jmd_level` from 3e7ca65 (worst +699.5 ps, `jmd_level`), the other units from one run on 740bb2c whose connection check paired 147 connections, none failing, worst +810.6 ps. The connections were not checked again with the four new units | `synth` |
+| synthesis of the full build, every unit alone, slow corner, 400 MHz (see Implementation) | no negative setup slack, and every connection between units, chained through any feedthrough, fits the period | worst unit +467.2 ps (`jmd_sqrd`). The units that the a priori input adds or changes (`jmd_apri` 91,806 cells +1115.1 ps, `jmd_soft` 129,667 cells +603.9 ps, `jmd_sched`, `jmd_jobq`, `jmd_csr`, `jmd_ctx`) from 153827f, `jmd_ingress`, `jmd_chst` and `jmd_level` from 3e7ca65 and the others from 740bb2c, before the a priori input widened the vector tag and block mode by one bit. The connection check (`syn/ports.py`) last ran on 740bb2c (147 connections, none failing, worst +810.6 ps) and not over this mixed set | `synth` |
 | layout of the reduced build part by part, 400 MHz, WC and BC (see Implementation) | every part: every net routed, no DRC, no negative setup or hold slack | the release RTL (915ab42) passes in all 37 parts, worst WC setup +339.5 ps (`jmd_bmrg`) and worst hold +1.5 ps (`jmd_lvl_cancel`, BC); `jmd_chst_qh_store` and `jmd_egress_store` were laid out on 915ab42 and the other parts on earlier commits with the same RTL. This tree is not laid out: the a priori input adds `jmd_apri` and changes the vector tag and mode that eleven parts read (see known issues) | `pnr` |
 | timing of the reduced build from its routed parts, each layout's parasitics on every instance and the SDC's 100 ps wire budget on every net between parts, setup at WC and hold at BC (see Implementation) | no negative setup or hold slack | not run on the full top, because most layouts of this tree are missing. On level stage 7 from its four layouts (aa10673): worst setup +331.7 ps and worst hold +1.2 ps, worst crossing setup +331.7 ps and hold +33.8 ps, no failing endpoint | `sta-reduced` (`SYN_STA_TOP=jmd_level_stage7`) |
 | gate level, reduced netlist synthesized by units and stitched (see Implementation) | one top-level test passes, control outputs known from X | the stitched netlist of ba15c04, before the falling-edge write data of `jmd_chst_qh_store` and the a priori input, leaves reset with its 13 control outputs known over 2,219 cycles from X (`gate-reset-top`), and so do the four units that drive them, alone (`gate-reset`). The smoke test passes on the netlist in 702 cycles, as on the RTL (`gate-smoke`) | `gate-reset`, `gate-smoke`, `gate-reset-top` |
@@ -286,7 +286,6 @@ feature, with its reason.
 - `test-top-iso_committed_bursty` stresses the committed context little.
   The flooding contexts' sinks withhold about 87% of the time, so the
   committed context gets about 33% of the slots.
-- The a priori input has not been synthesized in the full build
-  (`make synth`), only in the reduced one (`jmd_apri` 30,788 cells,
-  +1598.8 ps; `jmd_soft` 42,250 cells, +547.2 ps; `jmd_sched` 17,011 cells,
-  +1285.5 ps, each from `make synth-reduced-<unit>`).
+- The full-build synthesis table mixes three trees (see Implementation), so
+  the connections between units have not been checked over one consistent
+  set since 740bb2c.
