@@ -218,9 +218,8 @@ feature, with its reason.
   parts), `jmd_sched`, `jmd_jobq`, `jmd_csr`, `jmd_ctx`, and the vector tag
   and mode read by `jmd_ingress`, `jmd_bmrg`, `jmd_lvl_cancel`,
   `jmd_chst_control`, `jmd_rot_operand` and `jmd_sqrd_job`. These parts have
-  no layout of this tree. Neither the full-build `make synth` nor the
-  gate-level runs (`gate-reset`, `gate-reset-top`, `gate-smoke`) have run on
-  this tree.
+  no layout of this tree. The gate-level runs (`gate-reset`,
+  `gate-reset-top`, `gate-smoke`) have not run on this tree.
 - `test-sched-shortfall` fails and is listed in `KNOWN_FAIL`. With the
   egress read-out of every context held back in bursts and 11 pages for each
   committed context, seed 4 leaves context 1, one of three committed to 25%,
