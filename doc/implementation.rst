@@ -446,6 +446,16 @@ The machine has 24 GB and 8 cores, and the parts ran two to six at a time
 beside synthesis and simulation. The synthesized parts are summed after the
 parts table above.
 
+Layouts of this tree, with the a priori input, have started with the level
+stage parts, whose ports the wider vector tag changed. They come from
+153827f, whose RTL is this tree's.
+
++--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
+| part                           | cells  | utilization | WC setup / hold    | BC setup / hold    | DRC | unrouted | commit  | make target                 |
++================================+========+=============+====================+====================+=====+==========+=========+=============================+
+| ``jmd_lvl_cancel``, stage 7    | 9,046  | 41.5%       | +981.8 / +15.4 ps  | +1715.5 / +1.8 ps  | 0   | 0        | 153827f | ``pnr-jmd_lvl_cancel``      |
++--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
+
 Earlier layouts (14 parts, all passing, worst WC setup +386.6 ps) used the
 65 ps budget and the units before their split, so they are not counted here.
 
