@@ -448,13 +448,27 @@ parts table above.
 
 Layouts of this tree, with the a priori input, have started with the level
 stage parts, whose ports the wider vector tag changed. They come from
-153827f, whose RTL is this tree's.
+153827f, whose RTL is this tree's, and every one passes. ``jmd_lvl_cancel``
+and ``jmd_bmrg`` of the other stages, ``jmd_apri`` and the other changed
+parts have no layout of this tree yet.
 
-+--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
-| part                           | cells  | utilization | WC setup / hold    | BC setup / hold    | DRC | unrouted | commit  | make target                 |
-+================================+========+=============+====================+====================+=====+==========+=========+=============================+
-| ``jmd_lvl_cancel``, stage 7    | 9,046  | 41.5%       | +981.8 / +15.4 ps  | +1715.5 / +1.8 ps  | 0   | 0        | 153827f | ``pnr-jmd_lvl_cancel``      |
-+--------------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-----------------------------+
++-----------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-------------------------------+
+| part                        | cells  | utilization | WC setup / hold    | BC setup / hold    | DRC | unrouted | commit  | make target                   |
++=============================+========+=============+====================+====================+=====+==========+=========+===============================+
+| ``jmd_lvl_cancel``, stage 7 | 9,046  | 41.5%       | +981.8 / +15.4 ps  | +1715.5 / +1.8 ps  | 0   | 0        | 153827f | ``pnr-jmd_lvl_cancel``        |
++-----------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-------------------------------+
+| ``jmd_bmrg``, stage 7       | 25,789 | 40.9%       | +340.4 / +42.6 ps  | +1423.6 / +34.6 ps | 0   | 0        | 153827f | ``pnr-jmd_bmrg``              |
++-----------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-------------------------------+
+| ``jmd_lvl_cancel``, stage 6 | 8,077  | 41.8%       | +924.5 / +4.6 ps   | +1719.1 / +1.8 ps  | 0   | 0        | 153827f | ``pnr-jmd_lvl_cancel_stage6`` |
++-----------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-------------------------------+
+| ``jmd_lvl_cancel``, stage 5 | 7,050  | 42.0%       | +1002.8 / +8.3 ps  | +1726.4 / +1.8 ps  | 0   | 0        | 153827f | ``pnr-jmd_lvl_cancel_stage5`` |
++-----------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-------------------------------+
+| ``jmd_lvl_cancel``, stage 4 | 6,130  | 42.3%       | +1101.3 / +8.2 ps  | +1719.1 / +1.8 ps  | 0   | 0        | 153827f | ``pnr-jmd_lvl_cancel_stage4`` |
++-----------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-------------------------------+
+| ``jmd_lvl_cancel``, stage 3 | 4,672  | 43.1%       | +1179.6 / +12.3 ps | +1739.7 / +1.8 ps  | 0   | 0        | 153827f | ``pnr-jmd_lvl_cancel_stage3`` |
++-----------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-------------------------------+
+| ``jmd_lvl_cancel``, stage 2 | 4,201  | 43.2%       | +1255.7 / +13.4 ps | +1773.4 / +1.9 ps  | 0   | 0        | 153827f | ``pnr-jmd_lvl_cancel_stage2`` |
++-----------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-------------------------------+
 
 Earlier layouts (14 parts, all passing, worst WC setup +386.6 ps) used the
 65 ps budget and the units before their split, so they are not counted here.
