@@ -64,6 +64,11 @@ must follow ``o_active``:
   new reads with the same ID. Software therefore sets ``CTRL.QUIESCE`` and
   waits for ``STATUS.QUIESCED`` before it asserts the global reset, unless the
   memory interconnect is reset at the same time.
+* The register master must have no access outstanding when ``i_rst_n`` falls,
+  or be reset with the block. The reset loses an address or write data already
+  accepted and any response not yet taken, so a master that runs on can wait
+  for a ``BVALID`` or ``RVALID`` that never comes, or have its next address
+  paired with the data of an earlier write.
 
 The context reset (``CTX_CMD.RESET``) is described under `Contexts`_.
 
