@@ -155,9 +155,10 @@ are added to that grant, so one message can carry, for example, a freed page
 together with the credit of a broken vector (17). The sum of a context's
 unspent credits and buffered vectors never exceeds the space it holds, so a
 channelizer that sends only with credit never loses a vector. The exact cycle
-of a credit message is free. At a context reset or at the end of a drain the
-block sends a clear for that context, and no further credit for it until it
-is enabled again.
+of a credit message is free. The block counts a credit before its message
+leaves, so a first beat sent in the cycle of the message or later finds it.
+At a context reset or at the end of a drain the block sends a clear for that
+context, and no further credit for it until it is enabled again.
 
 Credits come back by whole pages, once all 16 vectors of a page have been read
 out, so the page that is being filled keeps the credits of the vectors stored
@@ -341,9 +342,10 @@ second one, so a sink may grant one beat at a time and wait for it. Beats of
 other contexts can pass between any two beats of a context, so a context that
 receives its credits one at a time does not hold back the others. The count
 per context is 16 bits, and a sink must not grant more than 65535 beats
-ahead. A context reset keeps the credit count. Credits are counted in every
-context state, DISABLED included, and a message with a count of 0 grants
-nothing.
+ahead. A credit counts from the cycle after its ``i_lcr`` message, so the
+beat in the cycle of the message is never sent on it. A context reset keeps
+the credit count. Credits are counted in every context state, DISABLED
+included, and a message with a count of 0 grants nothing.
 
 When a context reset or a drain completes, after the context's last beat has
 been accepted, the block sends one abort for that context. A drain completes
@@ -473,9 +475,10 @@ Credits that fall due for a context while an earlier grant for it is still
 waiting to be sent are added to that grant. The sum of a context's unspent
 credits and stored beats never exceeds the space it holds, so a decoder that
 sends only with credit never loses a beat. The exact cycle of a credit
-message is free. At a context reset or at the end of a drain the block sends
-a clear for that context, and no further a priori credit for it until it is
-enabled again.
+message is free. As for samples, the block counts a credit before its message
+leaves, so a beat sent in the cycle of the message or later finds it. At a
+context reset or at the end of a drain the block sends a clear for that
+context, and no further a priori credit for it until it is enabled again.
 
 A beat is read out when the vector that uses its last LLR is issued, and
 the last beat of a block when the block's last vector is issued. A page
