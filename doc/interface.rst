@@ -710,8 +710,12 @@ sets ``EVENT.FAULT``. An error of a context in another state does not fault
 it. While FAULTED it adds its cause to ``FAULT`` without setting
 ``EVENT.FAULT`` again, and while RESETTING or DISABLED it changes neither.
 Only the faulted context stops. Its issue stops at once, even
-inside a group. LLR words that were already packed still leave as credits
-allow, so the context's stream can end inside a block without ``TLAST``. The
+inside a group. The vectors issued before the fault are still detected and
+packed, and their full LLR words leave as credits allow, while the open word
+of a group that the fault cuts is dropped. A sink can rely only on the beats
+of the block that leave being its first beats, in order and without a gap.
+How far they reach into the vectors issued before the fault is free. The
+context's stream can therefore end inside a block without ``TLAST``, and the
 LLR abort at the completion of its reset closes that block.
 
 The a priori state of a context is emptied at the completion of a drain or a

@@ -280,8 +280,6 @@ feature, with its reason.
   while the RTL and the release model give 0. A QR always writes a true
   permutation, so only the unit testbench of `jmd_soft` reaches this, and it
   takes those positions from the release model.
-- The specification does not say whether vectors that were issued before a
-  fault but not yet packed still leave. The tests avoid this case.
 - `test-top-iso_committed_bursty` stresses the committed context little.
   The flooding contexts' sinks withhold about 87% of the time, so the
   committed context gets about 33% of the slots.
