@@ -706,9 +706,11 @@ the context is DISABLED one cycle later. A ``DRAIN`` that applies still gives
 way to a fault raised in that cycle or the next one.
 
 A fault moves RUNNING or DRAINING to FAULTED, sets the cause in ``FAULT`` and
-sets ``EVENT.FAULT``. An error of a context in another state does not fault
-it. While FAULTED it adds its cause to ``FAULT`` without setting
-``EVENT.FAULT`` again, and while RESETTING or DISABLED it changes neither.
+sets ``EVENT.FAULT``. A fault is raised in the cycle before the one in which
+``CTX_STATE`` first shows FAULTED and ``FAULT`` shows its cause. An error of a
+context in another state does not fault it. While FAULTED it adds its cause
+to ``FAULT`` without setting ``EVENT.FAULT`` again, and while RESETTING or
+DISABLED it changes neither.
 Only the faulted context stops. Its issue stops at once, even
 inside a group. The vectors issued before the fault are still detected and
 packed, and their full LLR words leave as credits allow, while the open word
@@ -859,7 +861,7 @@ CFG_COMMIT in the cycle the pending descriptor is read         the commit is che
                                                                after the read (it may become pending)
 RING_PROD write while descriptors are being read               reads use the old index until the write
 CTX_CMD RESET while the context's QR job runs                  the job finishes and is discarded
-CTX_CMD RESET in the cycle a fault is raised                   the reset wins, and the fault sets
+CTX_CMD RESET performed in the cycle a fault is raised         the reset wins, and the fault sets
                                                                neither FAULT nor EVENT.FAULT
 RING_PROD write or commit while DRAINING, RESETTING or FAULTED undone at completion: RING_PROD reads 0
                                                                and no configuration is pending
