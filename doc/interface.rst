@@ -633,8 +633,16 @@ mismatch or a fifth block end, so two causes in one cycle count two. A counter w
 ``STAT_BLK`` counts a block from the third cycle after the one in which its
 ``TLAST`` beat is accepted, so a read whose address is accepted two cycles
 after that beat or later returns it.
-Work that a reset discards is not counted, so ``STAT_VEC`` and ``STAT_QR``
-count only vectors and QR jobs of the epoch in force when they complete.
+A QR job that a reset discards is not counted, so ``STAT_QR`` counts only
+jobs of the epoch in force when they complete. ``STAT_VEC`` counts a vector
+from the third cycle after the one in which its LLRs are accepted into the
+egress buffer. The buffer accepts the LLRs of a vector whose epoch was in
+force in the cycle before, so a vector accepted in the first cycle in which a
+``RESET`` is in effect still counts, and a vector counts even when a reset
+later discards its LLRs before they leave. A vector can therefore appear in
+``STAT_VEC`` after a ``RESET`` has taken effect. For example, a read of
+``STAT_VEC`` accepted together with the ``RESET`` write returns the count
+it holds once the reset has completed, or one less.
 
 The mode fields are ``NR`` 4 to NR_MAX, ``NT`` 2 to min(NT_MAX, NR), ``MOD``
 0 (QPSK), 1 (16QAM) or 2 (64QAM), ``K`` 0, 1 or 2 for 4, 8 or 16 (at most

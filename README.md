@@ -182,11 +182,6 @@ unit and by part.
 Each line is a failing test, a missed or unmeasured target, or a missing
 feature, with its reason.
 
-- `rules_reset` accepts a `STAT_VEC` one above the value read together with
-  the `RESET` write, because the specification does not give the cycle in
-  which a vector completes. Every run shows exactly one more, whatever the
-  phase of the write against the vector slots, so that vector may be one the
-  reset discards.
 - Fairness is read as 3 percentage points of the weight's share. With block
   lengths that are not multiples of 16 the worst window is 0.66 points off,
   which is 5.1% of the share, so the relative reading of 3% is missed.
