@@ -661,13 +661,17 @@ egress reserve is smaller than the minimum for the new mode (see `Egress
 space`_). A valid commit becomes pending with ``PENDING_IDX`` equal to the
 current ``RING_PROD``, and applies to descriptor ``PENDING_IDX`` and all later
 ones. When the block reads that descriptor, the pending configuration comes
-into force (``CFG_ACTIVE``) and ``PENDING`` clears. A second valid commit while
-one is pending replaces it if ``RING_PROD`` still equals ``PENDING_IDX`` (no
-descriptor has been posted since), and is otherwise rejected with
-``EVENT.CFG_BUSY`` set. Software that posts a descriptor after a commit waits
-for ``PENDING`` to clear before it commits again. A commit while the context is
-DISABLED with no descriptor outstanding (``RING_PROD`` equal to ``RING_CONS``)
-takes effect at once and drops any pending configuration.
+into force (``CFG_ACTIVE``) and ``PENDING`` clears. A descriptor counts as
+read once ``RING_CONS`` has moved past it, and ``RING_CONS`` moves only while
+the context is RUNNING or DRAINING. A pending configuration whose descriptor
+``RING_CONS`` has not passed when a ``RESET`` takes effect therefore never
+comes into force and is cleared when the reset completes. A second valid
+commit while one is pending replaces it if ``RING_PROD`` still equals
+``PENDING_IDX`` (no descriptor has been posted since), and is otherwise
+rejected with ``EVENT.CFG_BUSY`` set. Software that posts a descriptor after a
+commit waits for ``PENDING`` to clear before it commits again. A commit while
+the context is DISABLED with no descriptor outstanding (``RING_PROD`` equal
+to ``RING_CONS``) takes effect at once and drops any pending configuration.
 
 Contexts
 ~~~~~~~~
