@@ -807,7 +807,7 @@ commitment (``R = 0``) can take any value. To move shares between contexts,
 software lowers the one that gives first and raises the other afterwards.
 
 A context gets its committed share or its weighted share of what the
-committed contexts leave, whichever is larger.
+other contexts' commitments leave, whichever is larger.
 
 Every slot a context receives is charged to its deficit, committed or not,
 so a context that has lived on its committed share can be far in debt. When a

@@ -1350,7 +1350,7 @@ Round robin continues from the context served last in that tier. Because a
 committed slot is also charged to the deficit, the two shares do not add up,
 and a context that lives on its committed share keeps its deficit at the
 floor. A context gets its committed share or its weighted share of what the
-committed contexts leave, whichever is larger. For example, four backlogged
+other contexts' commitments leave, whichever is larger. For example, four backlogged
 contexts weighted 8:4:2:2 with full groups get 128, 64, 32 and 32 slots per
 refill, one group at a time in turn, which is 50%, 25%, 12.5% and 12.5%.
 
