@@ -138,8 +138,8 @@ vector completions), the test says so in its output.
 | --- | --- | --- | --- |
 | sustained rate, one context, Nr 16, Nt 8, 96-vector blocks | 4 cycles per vector | 4.000 cycles per vector | `test-top-rate_one_ctx` |
 | sustained rate, 16 contexts of mixed modes, blocks of 96 to 200 vectors, no backpressure | 4 cycles per vector | 4.000 cycles per vector over 13,895 vectors (from LLR vector completions) | `test-top-iso_mixed16` (`measure-isolation`) |
-| rate of the other 15 contexts while one decoder withholds credits | 4 cycles per vector | 3.998 cycles per vector (from LLR vector completions) | `test-top-withhold` |
-| rate of the other contexts while one decoder grants one beat at a time | 4 cycles per vector | 4.000 (QPSK Nt 2), 3.972 (64QAM Nt 8) cycles per vector | `test-top-trickle`, `test-top-trickle_heavy` |
+| rate of the other 15 contexts while one decoder withholds credits, once that context's egress space (its reserve and shared pages up to its ceiling) is full. Until then it takes its own turns | 4 cycles per vector | 3.998 cycles per vector (from LLR vector completions) | `test-top-withhold` |
+| rate of the other contexts while one decoder grants one beat at a time. That context takes its own turns while its egress space (its reserve and shared pages up to its ceiling) can be reserved, and in these runs it has sent its last beat by early in the measured span (see known issues) | 4 cycles per vector | 4.000 (QPSK Nt 2), 3.972 (64QAM Nt 8) cycles per vector | `test-top-trickle`, `test-top-trickle_heavy` |
 | slot share, 8:4:2:2, every 16,384-cycle window, lengths multiples of 16 | 3 points | 0.02 points worst (0.0% of the share) | `test-top-iso_fairness` (`measure-isolation`) |
 | the same, lengths not multiples of 16 | 3 points | 0.66 points worst (5.1% of the share) | `test-top-iso_fairness_odd` (`measure-isolation`) |
 | committed 25% against 15 flooding contexts, every 16,384-cycle window | at least 25% | 25.24% worst window, 25.59% overall | `test-top-iso_committed` (`measure-isolation`) |
@@ -275,6 +275,15 @@ feature, with its reason.
   while the RTL and the release model give 0. A QR always writes a true
   permutation, so only the unit testbench of `jmd_soft` reaches this, and it
   takes those positions from the release model.
+- The rate of the other contexts beside a sink that still grants one beat
+  at a time is not measured. In `test-top-trickle` and
+  `test-top-trickle_heavy` context 0 receives only six blocks of 60 vectors
+  (1,080 beats), and its sink takes them at about 4 to 6 cycles a beat, so
+  the last one leaves near the start of the span over which the other
+  contexts' rate is measured. In a run of each at seed 1 with the block
+  completions printed, context 0 had sent every beat by cycle 5,562, where
+  the span of `trickle` began, and by cycle 6,232 of the span from 5,760 to
+  15,292 of `trickle_heavy`.
 - `test-top-iso_committed_bursty` stresses the committed context little.
   The flooding contexts' sinks withhold about 87% of the time, so the
   committed context gets about 33% of the slots.
