@@ -348,11 +348,13 @@ top-level tests that check its outcome at the ports of ``jmd_top``, against
 the bit-exact model where LLRs are involved. The last column says whether a
 broken feature would fail one of those tests. Every test runs in
 ``make test`` on both builds unless the row says otherwise. The release tests
-(``rel_*``) are in ``dv/tb/tb_tests_release.cpp``, and the tests of the
+(``rel_*``) are in ``dv/tb/tb_tests_release.cpp``, the tests of the
 committed region (``rate_removed``, ``iso_committed_all``, ``rate_refused``)
-in ``dv/tb/tb_tests_shares.cpp``. The tests of the data ports (``ports_*``)
-are in ``dv/tb/tb_tests_ports.cpp``, and the control tests (``ctl_stop``,
-``ctl_commit``, ``ctl_quiesce``) in ``dv/tb/tb_tests_control.cpp``. The tests
+in ``dv/tb/tb_tests_shares.cpp``, and those of the QR engine's shares
+(``qr_weight``, ``qr_ceiling``) in ``dv/tb/tb_tests_qr_share.cpp``. The tests
+of the data ports (``ports_*``) are in ``dv/tb/tb_tests_ports.cpp``, and the
+control tests (``ctl_stop``, ``ctl_commit``, ``ctl_quiesce``) in
+``dv/tb/tb_tests_control.cpp``. The tests
 of the register map and of resets in mid-traffic (``regs_map``, ``regs_axil``,
 ``reset_global_live``, ``reset_ctx_live``) are in
 ``dv/tb/tb_tests_regs_reset.cpp``, those of the read master and the LLR port
@@ -487,8 +489,10 @@ the limit of 512, lowest ceilings allowed
 ``RATE`` writes outside the committed region    ``rate_refused``                             yes
 refused, ``EVENT.RATE_ERR``, in every state
 committed share of QR time                      ``iso_qr_share``                             ``measure-isolation`` only
+weighted share of QR time (``WEIGHT``)          ``qr_weight``                                yes, fails today (known issue)
 ceiling share of slots                          ``rel_ceiling``                              yes
-ceiling share of QR time                        none                                         no
+ceiling share of QR time                        ``qr_ceiling``                               yes, full build only, fails
+                                                                                             today (known issue)
 configuration commit, pending, busy             ``reconfig``, ``rel_commit_race``,           yes
                                                 ``ctl_commit`` (while DISABLED)
 context states, enable, drain, reset            ``ctx_reset``, ``drain``, ``rel_drain``,     yes
@@ -587,6 +591,23 @@ prints the windows from the first block on without checking them.
 ``rate_removed`` counts its wait from the cycle in which the ``RATE`` write
 takes effect, two cycles after its address and data were accepted, to the
 issue of the first vector of the context's next group.
+
+The QR share tests give every context one-vector blocks at the largest
+``Nr`` and ``Nt`` of the build, so every block is one QR job of the same
+length and the engine, not the pipeline, is the shared resource. They count
+jobs with ``STAT_QR``, read at both ends of a 16,384-cycle window. A job's
+length in QR cycles is not visible at the ports, so it is taken as the
+window's cycles per job, and never more than the time of a lone job from the
+end of its channel read to ``STAT_QR`` counting it. That time is 364 cycles
+in the full build and 178 in the reduced one, as ``test-top-qr_weight`` and
+``test-top-reduced-qr_weight`` print it. ``qr_weight`` runs four contexts, one at
+weight 16, and needs at least 40% of the jobs for it, because its next job
+is ready only about one job after its own grant, so it can take at most
+every other job. ``qr_ceiling`` runs 16 contexts and ceilings ``C`` of 24,
+48, 76 and 87 on the weight-16 context, which its weight would give 16/31 of
+the engine. It checks the ceiling row of the Shares table, and as a lower
+bound ``C/256`` of the window less two jobs, the shortfall allowed to a
+committed context in the QR account.
 
 The error tests answer a read with SLVERR or DECERR in a chosen cycle.
 ``err_cutoff`` holds the descriptor reads of two blocks of an idle context.
