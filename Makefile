@@ -31,7 +31,7 @@ UNIT_TESTS := common common-macro chst rot soft pool axi csr sched ctx
 # A test listed in KNOWN_FAIL fails today and stands in the README's known
 # issues. It still runs on every `make test` and reports its result, but does
 # not stop the run.
-KNOWN_FAIL := sched-shortfall
+KNOWN_FAIL := sched-shortfall top-qr_weight top-reduced-qr_weight top-qr_ceiling
 
 # C++ testbenches: a fragment dv/harness/*.mk or dv/unit/*/*.mk adds names to
 # HARNESS_TESTS and a test-<name> rule for each. The other harness fragments

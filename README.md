@@ -241,6 +241,16 @@ feature, with its reason.
   counts. The 24.83% seen earlier with another decoder stimulus was not
   reproduced. `test-sched` at seeds 1 to 3, and its four withheld runs alone
   at seeds 4 to 8, stay at 25.05% or more.
+- `test-top-qr_weight` and `test-top-reduced-qr_weight` fail today and are
+  listed in `KNOWN_FAIL`. `WEIGHT` hardly acts on the QR engine. Beside three
+  weight-1 contexts of one-vector blocks, a weight-16 context gets 29.79% to
+  31.91% of the QR jobs in the full build and 27.00% to 28.00% in the reduced
+  one (seeds 1 to 3), where at least 40% is needed.
+- `test-top-qr_ceiling` fails today and is listed in `KNOWN_FAIL`. A
+  weight-16 context beside 15 of weight 1 gets 4 or 5 of 45 to 48 QR jobs in
+  a 16,384-cycle window (8.33% to 11.07%) whatever its QR ceiling, so
+  ceilings of 48, 76 and 87 fall short of `C/256` less two jobs (seeds 1 to
+  3). Its job waits for a round of the other contexts.
 - Parts synthesized alone add up to about 3% more cells than the reduced
   build (833,433 with every level stage against 811,413 on 740bb2c),
   because no logic is shared or removed across a part's ports.
