@@ -1,4 +1,4 @@
-// Shares of the QR engine: WEIGHT and the ceiling in the QR account
+// Shares of the QR engine, and the slot share of a context eligible in bursts
 #include <algorithm>
 #include <climits>
 #include <cstdio>
@@ -239,8 +239,81 @@ void test_qr_ceiling(Harness &h) {
                missed.front());
 }
 
+// ---------------------------------------------------------------------------
+// Slots of a weight-16 context beside three of weight 1, all with 128-vector
+// blocks of a small mode. Context 0 may send only a set number of vectors
+// ahead of its issue. At 17, a group and the vector that releases it, its
+// next group completes a few cycles after its last group ends, so it has a
+// short gap after every group. The specification bounds no window of a
+// weighted share, so this prints the shares and checks only its stimulus.
+
+void test_slot_gap(Harness &h) {
+  h.start();
+  h.memory.latency_min = 10;
+  h.memory.latency_max = 40;
+  const Mode m = make_mode(4, 2, 0, 4);
+  const std::vector<int> weights = {16, 1, 1, 1};
+  const int contexts = int(weights.size());
+  std::vector<int> ctxs;
+  for (int c = 0; c < contexts; c++) {
+    CtxSetup s = setup_of(m);
+    s.weight = weights[c];
+    s.ring_log2 = 5;
+    s.axi_limit = 4;
+    h.dec.window[c] = 4096;
+    h.setup(c, s);
+    ctxs.push_back(c);
+  }
+
+  // Vector issues by context, from the latency monitor
+  std::vector<std::vector<long>> issues(contexts);
+  latency_log().on_issue = [&](int c, bool) {
+    if (c < contexts) issues[c].push_back(h.env.cycle());
+  };
+  auto count = [&](int c, long from, long to) {
+    const auto &v = issues[c];
+    return long(std::lower_bound(v.begin(), v.end(), to) - std::lower_bound(v.begin(), v.end(), from));
+  };
+
+  long ahead = LONG_MAX;
+  bool feeding = true;
+  h.env.every_cycle([&] {
+    if (feeding)
+      for (int c : ctxs)
+        while (h.sb.pending(c) < 3) h.send(c, 128, random_channel(h, 5, 20));
+    const long started = h.sent_counts[0].vectors - long(h.chan.queued(0));
+    h.chan.hold[0] = ahead != LONG_MAX && started >= long(issues[0].size()) + ahead;
+  });
+
+  for (long limit : {LONG_MAX, 24L, 20L, 18L, 17L}) {
+    ahead = limit;
+    h.env.run(8192);
+    const long from = h.env.cycle();
+    h.env.run(kShareWindow);
+    const long to = h.env.cycle();
+    long used = 0;
+    std::string shares;
+    for (int c : ctxs) {
+      used += count(c, from, to);
+      shares += (shares.empty() ? "ctx " : ", ctx ") + std::to_string(c) + " " +
+                pct(double(count(c, from, to)) / double(kShareSlots));
+    }
+    const std::string text = limit == LONG_MAX ? "any number of" : "at most " + std::to_string(limit);
+    std::printf("slot_gap: ctx 0 at weight 16 against three of weight 1, %s vectors sent ahead of its issue, "
+                "slots: %s\n",
+                text.c_str(), shares.c_str());
+    expect_stat(h, used >= kShareSlots - 64, "every slot of the window used");
+  }
+
+  ahead = LONG_MAX;
+  feeding = false;
+  h.finish_clean(ctxs);
+  latency_log().on_issue = nullptr;
+}
+
 TestRegistration r_qr_weight("qr_weight", test_qr_weight);
 TestRegistration r_qr_ceiling("qr_ceiling", test_qr_ceiling);
+TestRegistration r_slot_gap("slot_gap", test_slot_gap);
 
 }  // namespace
 

@@ -251,6 +251,14 @@ feature, with its reason.
   a 16,384-cycle window (8.33% to 11.07%) whatever its QR ceiling, so
   ceilings of 48, 76 and 87 fall short of `C/256` less two jobs (seeds 1 to
   3). Its job waits for a round of the other contexts.
+- `WEIGHT` hardly acts on the slots of a context that is eligible only in
+  bursts, and the specification bounds no window of a weighted share, so no
+  test fails on it. A weight-16 context beside three of weight 1 that may
+  send at most 17 vectors ahead of its issue, so that its next group
+  completes a few cycles after its last one ends, gets 25.00% of the slots,
+  as much as each weight-1 context. With 20 vectors ahead it gets 74.12% to
+  74.22% in the full build and 83.59% to 83.67% in the reduced one, and
+  with no limit 84.30% to 84.77% (`make measure-slot-gap`, seeds 1 to 3).
 - Parts synthesized alone add up to about 3% more cells than the reduced
   build (833,433 with every level stage against 811,413 on 740bb2c),
   because no logic is shared or removed across a part's ports.
