@@ -20,6 +20,10 @@ BUILDS := full reduced
 FILELIST_full := rtl/jmd_full.f
 FILELIST_reduced := rtl/jmd_reduced.f
 
+# Configuration that synthesis and layout use (syn/config.mk): the large RAM
+# wrappers are tiled from the ASAP7 macros, here their simulation models
+MACRO_FLAGS := +define+JMD_ASAP7 -f rtl/asap7/asap7_models.f
+
 # Simulation flags, also used by the C++ harness builds
 VERILATOR_SIM_FLAGS := --assert -Wall -Wno-fatal $(WAIVERS) \
 	--x-assign unique --x-initial unique --timescale 1ns/1ps -j $(JOBS)
@@ -59,12 +63,15 @@ lint-format: FORCE
 			|| { echo "error: $$file is not in Verible's format" >&2; status=1; }; \
 	done; exit $$status
 
+# Each build with flop arrays and with the macro models
 lint-%: FORCE
 	@$(call require_file,$(FILELIST_$*))
 	@$(call require,verilator)
 	@$(call require,slang)
 	verilator --lint-only -Wall $(WAIVERS) -f $(FILELIST_$*) --top-module $(TOP)
+	verilator --lint-only -Wall $(WAIVERS) $(MACRO_FLAGS) -f $(FILELIST_$*) --top-module $(TOP)
 	slang -q -Werror -f $(FILELIST_$*) --top $(TOP)
+	slang -q -Werror $(MACRO_FLAGS) -f $(FILELIST_$*) --top $(TOP)
 
 # Elaboration
 elab: $(BUILDS:%=elab-%)
@@ -148,7 +155,7 @@ mutants: FORCE
 
 # Same testbench with the RAM wrappers mapped onto the macro models
 test-common-macro: FORCE
-	$(call unit_test,common-macro,common,+define+JMD_ASAP7 -f rtl/asap7/asap7_models.f)
+	$(call unit_test,common-macro,common,$(MACRO_FLAGS))
 
 clean:
 	rm -rf $(BUILD)

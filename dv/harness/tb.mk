@@ -8,7 +8,7 @@ TB_SELF_SOURCES := $(TB_DIR)/tb_standin.cpp $(TB_DIR)/tb_selftest.cpp
 TB_COMMON_SOURCES := $(filter-out $(TB_SELF_SOURCES) $(TB_DIR)/tb_main.cpp,$(wildcard $(TB_DIR)/*.cpp)) \
 	dv/model/jmd_model.cpp
 TB_HEADERS := $(wildcard $(TB_DIR)/*.h) dv/model/jmd_model.h
-TB_RTL := $(wildcard rtl/*.sv rtl/*.f rtl/common/*.sv rtl/common/*.f) $(WAIVERS)
+TB_RTL := $(wildcard rtl/*.sv rtl/*.f rtl/common/*.sv rtl/common/*.f rtl/asap7/*.sv rtl/asap7/*.f) $(WAIVERS)
 TB_CDEFINE_full :=
 TB_CDEFINE_reduced := -DJMD_REDUCED
 
@@ -33,6 +33,17 @@ test-top-reduced: $(TOP_TESTS_REDUCED:%=test-top-reduced-%)
 TB_COVER_FILES := dv/coverage/cover_points.sv dv/coverage/coverage.vlt
 TB_VFLAGS_full := --coverage-line --coverage-user $(TB_COVER_FILES)
 TB_VFLAGS_reduced :=
+
+# RAM configuration
+# Both builds are verilated with the RAM wrappers tiled from the macro models,
+# as they are synthesized and laid out, so that make test, coverage and mutants
+# check the design that is taped out. The flop arrays of the same wrappers
+# above 4,096 bits are left to the unit testbench test-common, and the units'
+# own testbenches run flops throughout. The gate build takes the models from
+# its own file list.
+TB_RAM_full := $(MACRO_FLAGS)
+TB_RAM_reduced := $(MACRO_FLAGS)
+TB_RAM_gate :=
 
 # Both builds carry the latency monitor, which reports every group's issue to
 # last LLR beat latency to the harness (dv/tb/tb_latency.cpp)
@@ -68,7 +79,8 @@ $(TB_BUILDS:%=$(BUILD)/tb_%/model/libVjmd_top.a): $(BUILD)/tb_%/model/libVjmd_to
 	@$(call require_file,$(FILELIST_$*))
 	mkdir -p $(@D)
 	sha256sum $(TB_RTL) $(TB_COVER_FILES) $(TB_MONITOR_FILES) > $(@D)/sources.sha256
-	verilator --cc $(VERILATOR_SIM_FLAGS) $(TB_SPLIT_FLAGS) -f $(FILELIST_$*) $(TB_VFLAGS_$*) $(TB_MONITOR_$*) \
+	verilator --cc $(VERILATOR_SIM_FLAGS) $(TB_SPLIT_FLAGS) $(TB_RAM_$*) -f $(FILELIST_$*) $(TB_VFLAGS_$*) \
+		$(TB_MONITOR_$*) \
 		--top-module $(TOP) \
 		--Mdir $(@D) > $(@D)/build.log 2>&1 || { tail -n 40 $(@D)/build.log; exit 1; }
 	$(MAKE) -C $(@D) -f V$(TOP).mk OPT_FAST=-O1 OPT_SLOW=-O0 >> $(@D)/build.log 2>&1 \
