@@ -457,7 +457,9 @@ def main():
         raise FlowError(f"cross bins missing from the coverage data: found {sorted(cross_bins)}")
 
     # Report
-    out(f"jmd_top coverage, full build, seed {args.seed}")
+    models = sorted({os.path.basename(f)[:-3] for f in rtl_files if f.startswith("rtl/asap7/")})
+    rams = f"RAM macro models {' '.join(models)}" if models else "RAM flop arrays only"
+    out(f"jmd_top coverage, full build, seed {args.seed}, {rams}")
     section("Tests")
     for test, _ in passed:
         out(f"  {test:16s} PASS")
