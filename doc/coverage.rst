@@ -3,7 +3,10 @@ Juvisy-MUD coverage
 
 We measure code coverage of the RTL and the hits of the test plan's cover
 points on the full build of ``jmd_top``, driven by the top-level C++ harness
-tests. Every figure in this document was measured by ``make coverage``.
+tests. The build is the one that is synthesized and laid out. ``JMD_ASAP7``
+is defined, so every RAM wrapper above 4,096 bits is tiled from the ASAP7
+macros, which simulation takes from the models in ``rtl/asap7``. Every figure
+in this document was measured by ``make coverage``.
 
 How it is measured
 ------------------
@@ -14,6 +17,16 @@ top-level test writes its coverage data next to its log. Verilator's line
 coverage also gives the branch points (``if``/``else`` arms and both sides of
 ``?:``), which is the branch coverage we report. Toggle coverage is not
 collected. The reduced build carries no coverage.
+
+The macro models are files of ``rtl/`` like the rest of the design, so their
+lines and branches count. The full build instantiates four of them
+(``fakeram7_2048x39``, ``fakeram7_256x256``, ``fakeram7_64x256`` and
+``fakeregfile_128x64``), and only these appear in the data. The reduced build
+adds ``fakeregfile_64x64``, and the other six models are used by neither
+build. Those seven models, and the flop arrays that the wrappers give above
+4,096 bits without ``JMD_ASAP7``, are checked by the unit testbench of the
+wrappers alone (``test-common-macro`` and ``test-common``) and are not in
+these figures.
 
 The module ``jmd_cover_points`` in ``dv/coverage/cover_points.sv`` is bound into
 ``jmd_top`` in that library. It holds the cover points and, in its ``final``
@@ -73,15 +86,15 @@ The runs themselves (log, exit status and coverage data of each test) are in
 Results
 -------
 
-Measured by ``make coverage`` in ``.ci/run`` on this tree. Every test of
-``TOP_TESTS`` passed and its data is merged.
+Measured by ``make coverage`` on this tree, with the macro models. Every
+test of ``TOP_TESTS`` passed and its data is merged.
 
 ======================================== ===================== =====================
 figure                                   lines                 branches
 ======================================== ===================== =====================
-each statement once, after exclusions    99.00 % (2761/2789)   99.26 % (1208/1217)
-each parameterization, after exclusions  98.75 % (2284/2313)   97.05 % (2928/3017)
-each parameterization, no exclusions     76.63 % (2508/3273)   94.69 % (3193/3372)
+each statement once, after exclusions    99.00 % (2772/2800)   99.27 % (1232/1241)
+each parameterization, after exclusions  98.75 % (2289/2318)   97.07 % (2944/3033)
+each parameterization, no exclusions     76.66 % (2513/3278)   94.72 % (3209/3388)
 ======================================== ===================== =====================
 
 The first row is the one held against the 90 % target. The last row is what
@@ -90,68 +103,83 @@ figure comes mostly from the macro-planning functions of ``jmd_ram_sp``, which
 has many parameterizations and whose functions never run in simulation (see
 Exclusions).
 
+The macro branches add 11 lines and 24 branches to the first row, and every
+one of them was hit: 5 lines and 16 branches of the four models, and 3 lines
+and 4 branches in each of ``jmd_ram_sp`` and ``jmd_ram_1r1w``. With the
+flop arrays in place of the macros the
+same runs gave 99.00 % (2761/2789) of lines and 99.26 % (1208/1217) of
+branches, and the same cover-point hits.
+
 Per unit, after exclusions:
 
-============================ ==================== ====================
-file                         lines                branches
-============================ ==================== ====================
-``common/jmd_cmul.sv``       100.00 % (3/3)       100.00 % (7/7)
-``common/jmd_fifo.sv``       100.00 % (5/5)       100.00 % (8/8)
-``common/jmd_ram_1r1w.sv``   100.00 % (1/1)       100.00 % (4/4)
-``common/jmd_ram_sp.sv``     100.00 % (1/1)       100.00 % (4/4)
-``common/jmd_rr_arb.sv``     100.00 % (6/6)       100.00 % (6/6)
-``jmd_apri.sv``              100.00 % (1/1)       100.00 % (2/2)
-``jmd_apri_chain.sv``        100.00 % (48/48)     100.00 % (24/24)
-``jmd_apri_credit.sv``       100.00 % (50/50)     92.86 % (13/14)
-``jmd_apri_delay.sv``        100.00 % (4/4)       100.00 % (12/12)
-``jmd_apri_read.sv``         100.00 % (36/36)     100.00 % (50/50)
-``jmd_apri_rx.sv``           100.00 % (41/41)     96.15 % (25/26)
-``jmd_apri_write.sv``        100.00 % (15/15)     100.00 % (14/14)
-``jmd_axi_rd.sv``            100.00 % (30/30)     96.43 % (27/28)
-``jmd_bitonic_merge.sv``     100.00 % (2/2)       100.00 % (2/2)
-``jmd_bmrg.sv``              100.00 % (55/55)     100.00 % (34/34)
-``jmd_chst_bank.sv``         100.00 % (13/13)     100.00 % (18/18)
-``jmd_chst_control.sv``      100.00 % (22/22)     100.00 % (2/2)
-``jmd_chst_qh_store.sv``     100.00 % (8/8)       100.00 % (4/4)
-``jmd_csr.sv``               100.00 % (117/117)   100.00 % (66/66)
-``jmd_csr_axil.sv``          100.00 % (12/12)     100.00 % (20/20)
-``jmd_ctx.sv``               100.00 % (75/75)     96.67 % (29/30)
-``jmd_egress_chain.sv``      100.00 % (38/38)     100.00 % (18/18)
-``jmd_egress_out.sv``        100.00 % (56/56)     100.00 % (22/22)
-``jmd_egress_pack.sv``       100.00 % (26/26)     100.00 % (36/36)
-``jmd_egress_rsv.sv``        100.00 % (89/89)     100.00 % (52/52)
-``jmd_egress_store.sv``      100.00 % (17/17)     100.00 % (16/16)
-``jmd_ingress.sv``           100.00 % (116/116)   100.00 % (78/78)
-``jmd_ingress_credit.sv``    100.00 % (53/53)     92.86 % (13/14)
-``jmd_ingress_rx.sv``        100.00 % (17/17)     100.00 % (20/20)
-``jmd_jobq.sv``              100.00 % (22/22)     100.00 % (14/14)
-``jmd_jobq_ctx.sv``          100.00 % (41/41)     100.00 % (62/62)
-``jmd_lvl_cancel.sv``        100.00 % (50/50)     100.00 % (14/14)
-``jmd_lvl_enumerate.sv``     100.00 % (82/82)     100.00 % (16/16)
-``jmd_lvl_metric.sv``        100.00 % (32/32)     100.00 % (12/12)
-``jmd_page_pool.sv``         100.00 % (21/21)     100.00 % (18/18)
-``jmd_rot_operand.sv``       100.00 % (24/24)     100.00 % (18/18)
-``jmd_rot_sum.sv``           90.48 % (38/42)      100.00 % (2/2)
-``jmd_rsqrt.sv``             100.00 % (12/12)     95.83 % (23/24)
-``jmd_sched.sv``             98.29 % (172/175)    100.00 % (74/74)
-``jmd_sched_apri.sv``        100.00 % (46/46)     100.00 % (24/24)
-``jmd_sched_share.sv``       95.70 % (89/93)      100.00 % (36/36)
-``jmd_soft.sv``              100.00 % (81/81)     98.08 % (51/52)
-``jmd_soft_prior.sv``        100.00 % (44/44)     100.00 % (14/14)
-``jmd_soft_sort.sv``         100.00 % (37/37)     100.00 % (10/10)
-``jmd_sqrd_accum.sv``        68.42 % (13/19)      100.00 % (14/14)
-``jmd_sqrd_ctrl.sv``         100.00 % (156/156)   97.92 % (47/48)
-``jmd_sqrd_job.sv``          89.29 % (25/28)      100.00 % (32/32)
-``jmd_sqrd_lane.sv``         87.76 % (43/49)      100.00 % (2/2)
-``jmd_sqrd_load.sv``         100.00 % (35/35)     100.00 % (24/24)
-``jmd_sqrd_matrix.sv``       100.00 % (4/4)       100.00 % (12/12)
-``jmd_sqrd_operand.sv``      100.00 % (38/38)     100.00 % (6/6)
-``jmd_sqrd_result.sv``       100.00 % (8/8)       100.00 % (12/12)
-``jmd_sqrd_scalar.sv``       94.29 % (33/35)      96.43 % (27/28)
-``jmd_sqrd_tag.sv``          100.00 % (20/20)     100.00 % (2/2)
-``jmd_sqrd_wb.sv``           100.00 % (41/41)     100.00 % (10/10)
-``jmd_top.sv``               100.00 % (1/1)       100.00 % (2/2)
-============================ ==================== ====================
+=============================== ==================== ====================
+file                            lines                branches
+=============================== ==================== ====================
+``asap7/fakeram7_2048x39.sv``   100.00 % (1/1)       100.00 % (4/4)
+``asap7/fakeram7_256x256.sv``   100.00 % (1/1)       100.00 % (4/4)
+``asap7/fakeram7_64x256.sv``    100.00 % (1/1)       100.00 % (4/4)
+``asap7/fakeregfile_128x64.sv`` 100.00 % (2/2)       100.00 % (4/4)
+``common/jmd_cmul.sv``          100.00 % (3/3)       100.00 % (7/7)
+``common/jmd_fifo.sv``          100.00 % (5/5)       100.00 % (8/8)
+``common/jmd_ram_1r1w.sv``      100.00 % (4/4)       100.00 % (8/8)
+``common/jmd_ram_sp.sv``        100.00 % (4/4)       100.00 % (8/8)
+``common/jmd_rr_arb.sv``        100.00 % (6/6)       100.00 % (6/6)
+``jmd_apri.sv``                 100.00 % (1/1)       100.00 % (2/2)
+``jmd_apri_chain.sv``           100.00 % (48/48)     100.00 % (24/24)
+``jmd_apri_credit.sv``          100.00 % (50/50)     92.86 % (13/14)
+``jmd_apri_delay.sv``           100.00 % (4/4)       100.00 % (12/12)
+``jmd_apri_read.sv``            100.00 % (36/36)     100.00 % (50/50)
+``jmd_apri_rx.sv``              100.00 % (41/41)     96.15 % (25/26)
+``jmd_apri_write.sv``           100.00 % (15/15)     100.00 % (14/14)
+``jmd_axi_rd.sv``               100.00 % (30/30)     96.43 % (27/28)
+``jmd_bitonic_merge.sv``        100.00 % (2/2)       100.00 % (2/2)
+``jmd_bmrg.sv``                 100.00 % (55/55)     100.00 % (34/34)
+``jmd_chst_bank.sv``            100.00 % (13/13)     100.00 % (18/18)
+``jmd_chst_control.sv``         100.00 % (22/22)     100.00 % (2/2)
+``jmd_chst_qh_store.sv``        100.00 % (8/8)       100.00 % (4/4)
+``jmd_chst_row_store.sv``       100.00 % (10/10)     none
+``jmd_csr.sv``                  100.00 % (117/117)   100.00 % (66/66)
+``jmd_csr_axil.sv``             100.00 % (12/12)     100.00 % (20/20)
+``jmd_ctx.sv``                  100.00 % (75/75)     96.67 % (29/30)
+``jmd_egress_chain.sv``         100.00 % (38/38)     100.00 % (18/18)
+``jmd_egress_out.sv``           100.00 % (56/56)     100.00 % (22/22)
+``jmd_egress_pack.sv``          100.00 % (26/26)     100.00 % (36/36)
+``jmd_egress_rsv.sv``           100.00 % (89/89)     100.00 % (52/52)
+``jmd_egress_store.sv``         100.00 % (17/17)     100.00 % (16/16)
+``jmd_ingress.sv``              100.00 % (116/116)   100.00 % (78/78)
+``jmd_ingress_credit.sv``       100.00 % (53/53)     92.86 % (13/14)
+``jmd_ingress_rx.sv``           100.00 % (17/17)     100.00 % (20/20)
+``jmd_jobq.sv``                 100.00 % (22/22)     100.00 % (14/14)
+``jmd_jobq_ctx.sv``             100.00 % (41/41)     100.00 % (62/62)
+``jmd_lvl_cancel.sv``           100.00 % (50/50)     100.00 % (14/14)
+``jmd_lvl_enumerate.sv``        100.00 % (82/82)     100.00 % (16/16)
+``jmd_lvl_metric.sv``           100.00 % (32/32)     100.00 % (12/12)
+``jmd_merge_cell.sv``           none                 100.00 % (4/4)
+``jmd_page_pool.sv``            100.00 % (21/21)     100.00 % (18/18)
+``jmd_rot_operand.sv``          100.00 % (24/24)     100.00 % (18/18)
+``jmd_rot_sum.sv``              90.48 % (38/42)      100.00 % (2/2)
+``jmd_rsqrt.sv``                100.00 % (12/12)     95.83 % (23/24)
+``jmd_rsqrt_table.sv``          100.00 % (581/581)   none
+``jmd_sched.sv``                98.29 % (172/175)    100.00 % (74/74)
+``jmd_sched_apri.sv``           100.00 % (46/46)     100.00 % (24/24)
+``jmd_sched_share.sv``          95.70 % (89/93)      100.00 % (36/36)
+``jmd_soft.sv``                 100.00 % (81/81)     98.08 % (51/52)
+``jmd_soft_prior.sv``           100.00 % (44/44)     100.00 % (14/14)
+``jmd_soft_sort.sv``            100.00 % (37/37)     100.00 % (10/10)
+``jmd_sqrd_accum.sv``           68.42 % (13/19)      100.00 % (14/14)
+``jmd_sqrd_ctrl.sv``            100.00 % (156/156)   97.92 % (47/48)
+``jmd_sqrd_job.sv``             89.29 % (25/28)      100.00 % (32/32)
+``jmd_sqrd_lane.sv``            87.76 % (43/49)      100.00 % (2/2)
+``jmd_sqrd_load.sv``            100.00 % (35/35)     100.00 % (24/24)
+``jmd_sqrd_matrix.sv``          100.00 % (4/4)       100.00 % (12/12)
+``jmd_sqrd_operand.sv``         100.00 % (38/38)     100.00 % (6/6)
+``jmd_sqrd_result.sv``          100.00 % (8/8)       100.00 % (12/12)
+``jmd_sqrd_scalar.sv``          94.29 % (33/35)      96.43 % (27/28)
+``jmd_sqrd_tag.sv``             100.00 % (20/20)     100.00 % (2/2)
+``jmd_sqrd_tree.sv``            100.00 % (5/5)       none
+``jmd_sqrd_wb.sv``              100.00 % (41/41)     100.00 % (10/10)
+``jmd_top.sv``                  100.00 % (1/1)       100.00 % (2/2)
+=============================== ==================== ====================
 
 
 Cover points
@@ -164,21 +192,21 @@ passing tests.
 ============================== ========================================== ====== ==========================
 cover point                    counts a cycle in which                    hits   tests that hit it
 ============================== ========================================== ====== ==========================
-``c_metric_saturated``         a valid survivor leaves a level stage      30566  46 tests
+``c_metric_saturated``         a valid survivor leaves a level stage      25874  65 tests
                                with metric ``METRIC_SAT``
-``c_zero_column``              the QR takes a pivot whose norm is below   29     corner_singular
+``c_zero_column``              the QR takes a pivot whose norm is below   45     3 tests
                                ``QR_RANK_MIN`` (deficient column)
-``c_bank_draining_to_loading`` a bank steps from DRAINING to LOADING      1799   47 tests
-``c_axi_out_of_order``         a read burst starts before an older        2929   73 tests
+``c_bank_draining_to_loading`` a bank steps from DRAINING to LOADING      1728   60 tests
+``c_axi_out_of_order``         a read burst starts before an older        3665   95 tests
                                burst has started
-``c_axi_interleaved``          a beat arrives while another burst is      5250   66 tests
+``c_axi_interleaved``          a beat arrives while another burst is      9258   85 tests
                                part way through
 ``c_axi_slverr``               a read beat carries SLVERR                 55     11 tests
-``c_ctx_reset_in_flight``      a context enters RESETTING with issued     25     8 tests
+``c_ctx_reset_in_flight``      a context enters RESETTING with issued     33     13 tests
                                vectors not yet out of ``jmd_soft``
-``c_credit_withheld``          a beat of one context leaves while         18338  13 tests
+``c_credit_withheld``          a beat of one context leaves while         19126  15 tests
                                another has no LLR credit and words ready
-``c_partial_last_beat``        the last LLR beat of a block leaves with   2791   55 tests
+``c_partial_last_beat``        the last LLR beat of a block leaves with   3130   80 tests
                                ``TKEEP`` not all ones
 ============================== ========================================== ====== ==========================
 
@@ -196,8 +224,8 @@ if any of its points is ever hit, so a wrong reason cannot go unnoticed.
 =================================== ======= ==============================================
 exclusion                           points  reason
 =================================== ======= ==============================================
-assertion helpers                   87      code inside ```ifndef SYNTHESIS`` only feeds
-                                            assertions (83 of the points were hit)
+assertion helpers                   166     code inside ```ifndef SYNTHESIS`` only feeds
+                                            assertions (157 of the points were hit)
 ``jmd_ram_sp`` macro planning       31      constant functions called only in
                                             ``localparam`` expressions, so they run at
                                             elaboration
@@ -206,6 +234,11 @@ assertion helpers                   87      code inside ```ifndef SYNTHESIS`` on
                                             in elaboration-time expressions
 ``jmd_cmul`` conjugate              1       ``CONJ_A`` is 0 in the only instance
 =================================== ======= ==============================================
+
+The two macro-planning exclusions hold in both RAM configurations, because the
+functions are called only when the wrapper's parameters are elaborated. The
+read steering of the ``g_macro`` branches and the macro models need no
+exclusion, since every one of their lines and branches was hit.
 
 Uncovered code
 --------------
@@ -335,10 +368,10 @@ branch in ``jmd_soft``. The issued-mode cross shows that all three arms of
 ``vector_llrs`` run. Whether the saturating arms run is unknown. Writing the
 result to the function name instead of returning would make them measurable.
 
-Only the full build at seed 1 is measured. The reduced build, the unit
-testbenches and other seeds add nothing to these figures. ``get_coverage()``
-of a covergroup returns 0 in this Verilator, so every figure is read from the
-coverage data.
+Only the full build at seed 1, with the macro models, is measured. The
+reduced build, the unit testbenches and other seeds add nothing to these
+figures. ``get_coverage()`` of a covergroup returns 0 in this Verilator, so
+every figure is read from the coverage data.
 
 Feature test plan
 -----------------
