@@ -92,12 +92,28 @@ make lint test elab coverage formal mutants
 `.ci/run` installs g++, make and NumPy where they are missing, checks that
 the EDA tools are on PATH, and runs it. The Makefile runs as many
 jobs at a time as `nproc` gives, unless `JOBS` is set, and prints the output of
-each job in one piece. The full-build harness library carries the coverage
-points, so `make coverage` reads the runs of `make test` instead of building
-and running the design again. On a clean clone with an empty HOME, `.ci/run`
-took 21 min 9 s with `JOBS=4` on the eight-core machine it was measured on,
-while two layout runs shared the machine. A machine with fewer cores runs
-fewer jobs at a time and takes longer (not measured). Other targets:
+each job in one piece.
+
+Both harness builds of `jmd_top` (full and reduced) are verilated in the RAM
+configuration that is synthesized and laid out. `JMD_ASAP7` is defined, so
+every RAM above 4,096 bits (the sample SRAM, the `Q^H` store, the channel
+buffers, the egress word store and the a priori SRAM among them) is tiled
+from fakeram7 and fakeregfile macros, simulated by the models in
+`rtl/asap7`. The top-level tests, `make coverage` and the top-level rows of
+`make mutants` therefore run the macros. The unit testbenches keep the flop
+arrays that the wrappers give without the define, and `test-common-macro`
+runs the testbench of the wrappers on every macro model. The full-build
+harness library carries the coverage points, so `make coverage` reads the
+runs of `make test` instead of building and running the design again.
+
+On a clean clone with an empty HOME, `.ci/run` took 21 min 9 s with `JOBS=4`
+on the eight-core machine it was measured on, while two layout runs shared
+the machine. That was before the harness builds took the macro models, and
+the whole run has not been timed since. On the same kind of shared machine
+with `JOBS=3`, `make test` took 14 min 31 s with the macro models and 17 min
+30 s with flop arrays, and the two harness libraries took 3 min 41 s and
+3 min 51 s, built side by side. A machine with fewer cores runs fewer jobs at
+a time and takes longer (not measured). Other targets:
 
 | target | what it does |
 | --- | --- |
@@ -117,12 +133,12 @@ fewer jobs at a time and takes longer (not measured). Other targets:
 | `make formal` | SymbiYosys proofs at small sizes and the same properties as SVA in Verilator |
 | `make measure-latency`, `make measure-rate`, `make measure-isolation` | print the latency, rate and isolation figures of their tests |
 
-`make lint` runs Verilator -Wall and slang on both builds and checks that
-every RTL file is in Verible's format. Verilator 5.052, slang, Yosys,
-SymbiYosys with Yices and Bitwuzla, Verible, g++ and Python 3 with NumPy are
-needed. The OpenROAD flow with ASAP7 is needed for `make synth`,
-`make syn-stage`, `make synth-reduced`, `make pnr`, `make sta-reduced`
-and the gate-level targets, and Icarus for
+`make lint` runs Verilator -Wall and slang on both builds, with flop arrays
+and with the macro models, and checks that every RTL file is in Verible's
+format. Verilator 5.052, slang, Yosys, SymbiYosys with Yices and Bitwuzla,
+Verible, g++ and Python 3 with NumPy are needed. The OpenROAD flow with
+ASAP7 is needed for `make synth`, `make syn-stage`, `make synth-reduced`,
+`make pnr`, `make sta-reduced` and the gate-level targets, and Icarus for
 `make gate-reset` and `make gate-reset-top`.
 
 ## Measured results
@@ -158,7 +174,7 @@ vector completions), the test says so in its output.
 | extrinsic mutual information of the bit-exact against the double model, Gaussian a priori LLRs of I_A 0, 0.5 and 0.9, 8 x 16, 64QAM, K 16, SNR of SER 1e-2, both channels | 0.02 bit | 0.00015 bit worst (LLR scale 16), 0.00005 bit (LLR scale 64) | `accuracy-apriori` |
 | fixed-point SER gap at SER 1e-2, 8 x 16, 64QAM, K 16, i.i.d. Rayleigh | 0.2 dB | 0.001 dB | `accuracy` |
 | the same on the coupled-beam channel of `doc/model.rst` | 0.2 dB | 0.001 dB | `accuracy` |
-| RTL line and branch coverage, top-level tests, and the test plan's cover points | 90%, every point | 99.00% lines, 99.26% branches, 9 of 9 points and 63 of 63 mode bins | `coverage` |
+| RTL line and branch coverage, top-level tests with the RAM macro models, and the test plan's cover points | 90%, every point | 99.00% lines, 99.27% branches (every line and branch of the macro read steering and of the four macro models the full build uses hit), 9 of 9 points and 63 of 63 mode bins | `coverage` |
 | proofs at small sizes | every proof decided | 20 proofs, all unbounded (PDR or k-induction), see `doc/formal.rst` | `formal` |
 | deliberate one-line RTL faults of `dv/mutants/mutants.tsv` | 30 rows, each killed or shown equivalent, at most two waived | 37 rows (30 drawn first, later draws added): 32 killed (13 by an RTL assertion, 18 by a testbench check, 1 by the cycle watchdog), M24, M28 and M40 equivalent, M18 and M30 waived | `mutants` |
 | synthesis of the full build, every unit alone, slow corner, 400 MHz (see Implementation) | no negative setup slack, and every connection between units, chained through any feedthrough, fits the period | worst unit +467.2 ps (`jmd_sqrd`). The units that the a priori input adds or changes (`jmd_apri` 91,806 cells +1115.1 ps, `jmd_soft` 129,667 cells +603.9 ps, `jmd_sched`, `jmd_jobq`, `jmd_csr`, `jmd_ctx`) from 153827f, `jmd_ingress`, `jmd_chst` and `jmd_level` from 3e7ca65 and the others from 740bb2c, before the a priori input widened the vector tag and block mode by one bit. The connection check (`syn/ports.py`) last ran on 740bb2c (147 connections, none failing, worst +810.6 ps) and not over this mixed set | `synth` |
@@ -290,3 +306,15 @@ feature, with its reason.
 - The full-build synthesis table mixes three trees (see Implementation), so
   the connections between units have not been checked over one consistent
   set since 740bb2c.
+- `test-top-reduced-reset_ctx_live` fails at seed 2, with the macro models
+  and with flop arrays alike, and passes at seed 1, which is why it is not in
+  `KNOWN_FAIL`. Before its last phase the test waits for the victim to run
+  out of LLR credits inside a block, but at seed 2 the credits run out on the
+  last beat of a block, so no block is open and the wait times out after
+  100,000 cycles (cycle 113,582). The stimulus does not make that wait
+  certain to end, and the RTL was not changed.
+- `make mutants` has not run since the harness builds took the macro models,
+  so the mutant row of Measured results is of the flop arrays.
+- `make elab`, `make formal` and the `sby:` and `netlist:` checks of the
+  mutant table read the RAM wrappers without `JMD_ASAP7`, as flop arrays, so
+  the macro tiling and its read steering are simulated but not proved.
