@@ -328,20 +328,35 @@ def equiv_test(source, tree, build, row, timeout):
 
 
 def netlist_test(source, tree, build, row, timeout):
-    """Yosys netlists of every listed module, original and mutant, in both shipped builds."""
+    """Yosys netlists of every listed module, original and mutant, in both shipped builds.
+
+    netlist-macro reads the design with JMD_ASAP7 defined, so that the RAM
+    wrappers map their larger arrays onto macros.
+    """
     start = time.time()
-    work = os.path.join(build, "netlist")
+    kind, modules = row["test"].split(":", 1)
+    macro = kind == "netlist-macro"
+    work = os.path.join(build, kind)
     os.makedirs(work, exist_ok=True)
     log = []
     for build_name in ("full", "reduced"):
-        for top in row["test"].split(":", 1)[1].split(","):
+        for top in modules.split(","):
             texts = []
             for side, root in (("original", source), ("mutant", tree)):
                 files, defines = file_list(root, f"rtl/jmd_{build_name}.f")
+                options = ""
+                # The macros are black boxes, as in synthesis, so a netlist names
+                # every macro the wrappers pick
+                if macro:
+                    models, _ = file_list(root, "rtl/asap7/asap7_models.f")
+                    files = models + files
+                    defines = defines + ["JMD_ASAP7"]
+                    options = " ".join(f"--blackboxed-module {os.path.basename(m)[:-3]}"
+                                       for m in models)
                 flags = " ".join(f"-D {d}" for d in defines)
                 netlist = os.path.join(work, f"{top}_{build_name}_{side}.il")
-                script = (f"read_slang {flags} --top {top} {' '.join(files)}; hierarchy -top {top}; "
-                          f"proc; opt_clean; write_rtlil {netlist}")
+                script = (f"read_slang {flags} {options} --top {top} {' '.join(files)}; "
+                          f"hierarchy -top {top}; proc; opt_clean; write_rtlil {netlist}")
                 status = run_logged(["yosys", "-q", "-p", script], os.path.join(work, "yosys.log"),
                                     timeout - (time.time() - start))
                 if status != 0:
@@ -349,8 +364,19 @@ def netlist_test(source, tree, build, row, timeout):
                 # Source locations name the tree they were read from
                 texts.append([l for l in open(netlist) if not l.lstrip().startswith("attribute \\src")])
             same = texts[0] == texts[1]
+            note = ""
+            if macro:
+                cells = [l.split()[1].lstrip("\\") for l in texts[0]
+                         if re.match(r"\s*cell \\fake(ram7|regfile)_", l)]
+                # Without a macro the define did not reach the wrappers, and
+                # the comparison would be of the flop arrays
+                if not cells:
+                    with open(os.path.join(work, "yosys.log"), "a") as handle:
+                        handle.write(f"{top} {build_name}: no macro in the original netlist\n")
+                    return 1, time.time() - start, None
+                note = ", " + ", ".join(f"{cells.count(c)} {c}" for c in sorted(set(cells)))
             log.append(f"{'' if same else 'FAIL '}{top} {build_name}: "
-                       f"{'same netlist' if same else 'netlist differs'} ({len(texts[0])} lines)")
+                       f"{'same netlist' if same else 'netlist differs'} ({len(texts[0])} lines{note})")
     text = "\n".join(log) + "\n"
     with open(os.path.join(work, "sim.log"), "w") as handle:
         handle.write(text)
@@ -440,7 +466,7 @@ class Runner:
             result, how, seconds = self.verdict(*sby_test(os.getcwd(), tree, build, row,
                                                           self.args.timeout))
             return result, "proof" if how else how, seconds
-        if row["test"].startswith("netlist:"):
+        if row["test"].startswith(("netlist:", "netlist-macro:")):
             result, how, seconds = self.verdict(*netlist_test(os.getcwd(), tree, build, row,
                                                               self.args.timeout))
             return result, "netlist difference" if how else how, seconds
@@ -519,7 +545,7 @@ class Runner:
     def run(self):
         tests = []
         for row in self.rows:
-            if row["test"].startswith(("equiv_", "netlist:", "sby:")):
+            if row["test"].startswith(("equiv_", "netlist:", "netlist-macro:", "sby:")):
                 self.reference[row["test"]] = "pass"
             elif row["test"] not in tests:
                 tests.append(row["test"])

@@ -62,13 +62,23 @@ failure without any of those is no kill. The target fails on every row whose
 result is not the expected one (killed, or survived for a row with a waiver),
 and when more than two rows are waived without being equivalent.
 
-Three kinds of check serve rows that no testbench of the design can kill:
+Four kinds of check serve rows that no testbench of the design can kill:
 
 | test | check |
 | --- | --- |
 | `equiv_<unit>` | `dv/mutants/equiv_<unit>.sv` simulates the original module beside the mutant copy (renamed `<module>_mutant`) for every root `jmd_rsqrt` can give, and fails on any difference |
 | `sby:<name>` | SymbiYosys proves the assertions of `dv/mutants/<name>.sv` by k-induction on the mutant copy, in the full and the reduced build, and must reach its cover statements, which show that the asserted case occurs |
 | `netlist:<modules>` | Yosys elaborates each module from the original and the mutant copy in the full and the reduced build, and the netlists must be the same |
+| `netlist-macro:<modules>` | the same comparison with `JMD_ASAP7` defined and the macros of `rtl/asap7/asap7_models.f` read as black boxes, as synthesis sees them, and it fails when a listed module holds no macro in the original |
+
+Synthesis defines `JMD_ASAP7`, and with it jmd_ram_sp and jmd_ram_1r1w map
+every array over 4,096 bits onto macros. A netlist of that configuration names
+the macro kind of every tile, which `netlist:` never sees. M28, for example,
+could only change the macro kind that jmd_ram_1r1w picks, and its check reads
+jmd_jobq, jmd_apri and jmd_egress, which hold every jmd_ram_1r1w of the design.
+The two RAM wrappers are the only files that read `JMD_ASAP7`. The modules of
+the `equiv_` and `sby:` checks hold neither wrapper, so those checks read the
+shipped file lists alone and hold in either configuration.
 
 Results of the last run are in `build/mutants/results.tsv`, with the seconds
 each row took. `python3 dv/mutants/mutants.py record --build build` copies
