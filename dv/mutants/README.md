@@ -41,6 +41,9 @@ make mutants JOBS=3         # at most three at a time
 python3 dv/mutants/mutants.py run --build build M18 M24
 ```
 
+The whole table took 13 min (776 s) with `make mutants JOBS=3` on an
+eight-core machine shared with layout runs.
+
 Each test first runs once on the unmodified tree (`build/mutants/reference`).
 `test-apri` builds its testbench four times (both builds, several delays), and
 a row of it is judged on the logs of the builds that ran before the first
@@ -76,9 +79,12 @@ every array over 4,096 bits onto macros. A netlist of that configuration names
 the macro kind of every tile, which `netlist:` never sees. M28, for example,
 could only change the macro kind that jmd_ram_1r1w picks, and its check reads
 jmd_jobq, jmd_apri and jmd_egress, which hold every jmd_ram_1r1w of the design.
-The two RAM wrappers are the only files that read `JMD_ASAP7`. The modules of
+The two RAM wrappers are the only RTL files that read `JMD_ASAP7`. The modules of
 the `equiv_` and `sby:` checks hold neither wrapper, so those checks read the
 shipped file lists alone and hold in either configuration.
+Every testbench row runs a unit testbench, which builds the wrappers as flop
+arrays. No row runs a top-level test, whose harness builds them on the macro
+models.
 
 Results of the last run are in `build/mutants/results.tsv`, with the seconds
 each row took. `python3 dv/mutants/mutants.py record --build build` copies
