@@ -75,16 +75,16 @@ Four kinds of check serve rows that no testbench of the design can kill:
 | `netlist-macro:<modules>` | the same comparison with `JMD_ASAP7` defined and the macros of `rtl/asap7/asap7_models.f` read as black boxes, as synthesis sees them, and it fails when a listed module holds no macro in the original |
 
 Synthesis defines `JMD_ASAP7`, and with it jmd_ram_sp and jmd_ram_1r1w map
-every array over 4,096 bits onto macros. A netlist of that configuration names
-the macro kind of every tile, which `netlist:` never sees. M28, for example,
-could only change the macro kind that jmd_ram_1r1w picks, and its check reads
-jmd_jobq, jmd_apri and jmd_egress, which hold every jmd_ram_1r1w of the design.
-The two RAM wrappers are the only RTL files that read `JMD_ASAP7`. The modules of
-the `equiv_` and `sby:` checks hold neither wrapper, so those checks read the
-shipped file lists alone and hold in either configuration.
-Every testbench row runs a unit testbench, which builds the wrappers as flop
-arrays. No row runs a top-level test, whose harness builds them on the macro
-models.
+every array over 4,096 bits onto macros. A netlist of that configuration
+names the macro kind of every tile, which `netlist:` never sees. M28,
+for example, could only change the macro kind that jmd_ram_1r1w picks,
+and its check reads jmd_jobq, jmd_apri and jmd_egress, which hold every
+jmd_ram_1r1w of the design. The two RAM wrappers are the only RTL files
+that read `JMD_ASAP7`. The modules of the `equiv_` and `sby:` checks hold
+neither wrapper, so those checks read the shipped file lists alone and
+hold in either configuration. Every testbench row runs a unit testbench,
+which builds the wrappers as flop arrays. No row runs a top-level test,
+whose harness builds them on the macro models.
 
 Results of the last run are in `build/mutants/results.tsv`, with the seconds
 each row took. `python3 dv/mutants/mutants.py record --build build` copies
