@@ -99,12 +99,13 @@ configuration that is synthesized and laid out. `JMD_ASAP7` is defined, so
 every RAM above 4,096 bits (the sample SRAM, the `Q^H` store, the channel
 buffers, the egress word store and the a priori SRAM among them) is tiled
 from fakeram7 and fakeregfile macros, simulated by the models in
-`rtl/asap7`. The top-level tests, `make coverage` and the top-level rows of
-`make mutants` therefore run the macros. The unit testbenches keep the flop
-arrays that the wrappers give without the define, and `test-common-macro`
-runs the testbench of the wrappers on every macro model. The full-build
-harness library carries the coverage points, so `make coverage` reads the
-runs of `make test` instead of building and running the design again.
+`rtl/asap7`. The top-level tests and `make coverage` therefore run the
+macros. The unit testbenches, which every testbench row of `make mutants`
+runs, keep the flop arrays that the wrappers give without the define, and
+`test-common-macro` runs the testbench of the wrappers on every macro model.
+The full-build harness library carries the coverage points, so
+`make coverage` reads the runs of `make test` instead of building and
+running the design again.
 
 On a clean clone with an empty HOME, `.ci/run` took 21 min 9 s with `JOBS=4`
 on the eight-core machine it was measured on, while two layout runs shared
@@ -176,7 +177,7 @@ vector completions), the test says so in its output.
 | the same on the coupled-beam channel of `doc/model.rst` | 0.2 dB | 0.001 dB | `accuracy` |
 | RTL line and branch coverage, top-level tests with the RAM macro models, and the test plan's cover points | 90%, every point | 99.00% lines, 99.27% branches (every line and branch of the macro read steering and of the four macro models the full build uses hit), 9 of 9 points and 63 of 63 mode bins | `coverage` |
 | proofs at small sizes | every proof decided | 20 proofs, all unbounded (PDR or k-induction), see `doc/formal.rst` | `formal` |
-| deliberate one-line RTL faults of `dv/mutants/mutants.tsv` | 30 rows, each killed or shown equivalent, at most two waived | 37 rows (30 drawn first, later draws added): 32 killed (13 by an RTL assertion, 18 by a testbench check, 1 by the cycle watchdog), M24, M28 and M40 equivalent, M18 and M30 waived | `mutants` |
+| deliberate one-line RTL faults of `dv/mutants/mutants.tsv` | 30 rows, each killed or shown equivalent, at most two waived | 37 rows (30 drawn first, later draws added): 32 killed (14 by an RTL assertion, 17 by a testbench check, 1 by the cycle watchdog), M24, M28 and M40 equivalent, M18 and M30 waived | `mutants` |
 | synthesis of the full build, every unit alone, slow corner, 400 MHz (see Implementation) | no negative setup slack, and every connection between units, chained through any feedthrough, fits the period | worst unit +467.2 ps (`jmd_sqrd`). The units that the a priori input adds or changes (`jmd_apri` 91,806 cells +1115.1 ps, `jmd_soft` 129,667 cells +603.9 ps, `jmd_sched`, `jmd_jobq`, `jmd_csr`, `jmd_ctx`) from 153827f, `jmd_ingress`, `jmd_chst` and `jmd_level` from 3e7ca65 and the others from 740bb2c, before the a priori input widened the vector tag and block mode by one bit. The connection check (`syn/ports.py`) last ran on 740bb2c (147 connections, none failing, worst +810.6 ps) and not over this mixed set | `synth` |
 | layout of the reduced build part by part, 400 MHz, WC and BC (see Implementation) | every part: every net routed, no DRC, no negative setup or hold slack | the release RTL (915ab42) passes in all 37 parts, worst WC setup +339.5 ps (`jmd_bmrg`) and worst hold +1.5 ps (`jmd_lvl_cancel`, BC); `jmd_chst_qh_store` and `jmd_egress_store` were laid out on 915ab42 and the other parts on earlier commits with the same RTL. Of this tree, whose a priori input adds `jmd_apri` and changes the vector tag and mode that eleven parts read, only `jmd_lvl_cancel` at stages 2 to 7 and `jmd_bmrg` at stage 7 are laid out so far, all passing (see known issues) | `pnr` |
 | timing of the reduced build from its routed parts, each layout's parasitics on every instance and the SDC's 100 ps wire budget on every net between parts, setup at WC and hold at BC (see Implementation) | no negative setup or hold slack | not run on the full top, because most layouts of this tree are missing. On level stage 7 from its four layouts (aa10673): worst setup +331.7 ps and worst hold +1.2 ps, worst crossing setup +331.7 ps and hold +33.8 ps, no failing endpoint | `sta-reduced` (`SYN_STA_TOP=jmd_level_stage7`) |
@@ -274,7 +275,8 @@ feature, with its reason.
   simulation assertions. These chain proofs assume that a page is taken only
   while the pool offers one, which is not proved.
 - Mutants M24 and M28 are shown equivalent by a SymbiYosys proof and a Yosys
-  netlist comparison, not by eqy, which did not finish on these modules.
+  netlist comparison with the RAMs on macros, not by eqy, which did not
+  finish on these modules.
   M18 and M30 are waived because their saturation bounds are never reached.
 - The gate-level smoke model is two-state, so it does not check X. The
   Icarus run from X (`make gate-reset-top`) does.
@@ -313,8 +315,8 @@ feature, with its reason.
   last beat of a block, so no block is open and the wait times out after
   100,000 cycles (cycle 113,582). The stimulus does not make that wait
   certain to end, and the RTL was not changed.
-- `make mutants` has not run since the harness builds took the macro models,
-  so the mutant row of Measured results is of the flop arrays.
-- `make elab`, `make formal` and the `sby:` and `netlist:` checks of the
-  mutant table read the RAM wrappers without `JMD_ASAP7`, as flop arrays, so
-  the macro tiling and its read steering are simulated but not proved.
+- `make elab` and `make formal` read the RAM wrappers without `JMD_ASAP7`,
+  as flop arrays, so the macro tiling and its read steering are simulated
+  but not proved. In the mutant table only the `netlist-macro:` check of M28
+  reads the macros, and every testbench row runs a unit testbench on flop
+  arrays.
