@@ -510,6 +510,27 @@ Findings
        reproduces the case at seed 4 and is a known failure.
        ``test-top-iso_committed_bursty`` passes at seeds 1 to 3 (worst
        window 26.44%).
+   * - 46
+     - Four contexts at Nr 16, Nt 8 with one-vector blocks, so that every
+       block is one QR job, context 0 at ``WEIGHT`` 16 and the others at 1.
+       Context 0 completed 28% to 32% of the jobs, and among 15 contexts of
+       weight 1 it completed 2 of 23, also below a QR ceiling of 24/256 to
+       87/256. A context's next job is fetched only once the engine has read
+       its last channel block, so its offer is low at the pick after its own
+       grant, and the QR credit tier served credit holders one job per turn
+       in round robin. The refill that followed gave the light contexts a
+       new quantum every few jobs.
+     - serious
+     - The QR account serves the credit holder with the largest deficit,
+       through the same compare tree as the committed tier, and ties go
+       round robin. The slot account keeps round robin, which the bound after
+       a ``RATE`` change needs.
+     - ``test-sched`` runs the case with the job offer low from each grant
+       until the engine has started the job and the next block is fetched,
+       against 3 and 15 contexts of weight 1 and with QR ceilings of 24, 76
+       and 87. It passes at seed 1 with 50.0% and 47.2% of the jobs and
+       9.1%, 29.6% and 34.2% of the engine time, where the RTL before the fix
+       gave 31.4%, 8.7%, 9.3%, 9.6% and 9.5%.
    * - AP-1
      - One context with flagged blocks n and n+1 of 16 vectors at Nt 8,
        64QAM. All 48 a priori beats of block n are stored and none of block

@@ -728,7 +728,13 @@ with a buffered group whose channel is ready and whose egress space can be
 reserved. Contexts below their committed share are served first. The rest is
 shared by weighted deficit round robin in proportion to ``WEIGHT``. A context
 above its ceiling share is not served. The QR engine is shared by the same
-rules in its own account, charged with the QR cycles each job takes.
+rules in its own account, charged with the QR cycles each job takes. A
+context's next QR job is ready only after the engine has read the channel
+block of its last one, so while other contexts wait for the engine a context
+gets at most every other job. Among the contexts with credit in the QR
+account, the one holding the most is therefore served first. For example, a
+context of weight 16 among contexts of weight 1, with a QR job for every
+block, gets about every other job.
 
 ``RATE[7:0]`` holds the committed share ``R`` and ``RATE[23:16]`` the ceiling
 share ``C``, both in 1/256 of the vector slots and of the QR engine cycles. A
@@ -789,8 +795,9 @@ so a context that has lived on its committed share can be far in debt. When a
 in both accounts if its deficit is lower (a deficit of 1 slot and of 1 QR
 cycle). This is within the range that a backlogged context without a
 commitment can have. A context whose ``RATE`` is set to 0 is then served in
-its next turn of the weighted round robin. If it has an eligible group
-throughout, it starts a group within ``64 (NUM_CTX + 2)`` cycles of the
+its next turn of the weighted round robin. In the QR account that turn comes
+once no context that holds more credit asks for the engine. If it has an
+eligible group throughout, it starts a group within ``64 (NUM_CTX + 2)`` cycles of the
 cycle in which the write takes effect (1,152 cycles in the full build, 384 in
 the reduced build). This covers the group in progress and one group of every
 other context. The bound assumes that the context's own ceiling does not

@@ -1335,7 +1335,10 @@ A pick chooses among the contexts that request, in this order.
    committed bucket is served first. Among such contexts the one with the
    most whole tokens wins, and on a tie the first one after the context
    served last from this tier.
-3. Otherwise a context with a positive deficit is served, round robin.
+3. Otherwise a context with a positive deficit is served. The slot account
+   takes them round robin. The QR account serves the one with the largest
+   deficit, and a tie goes to the first one after the context served last
+   outside the committed tier.
 4. If no requester has credit but a backlogged context that cannot go right
    now (its bank is not ready, or its egress space is short) still has some,
    a requester whose deficit is above minus one quantum may borrow. No refill
@@ -1385,6 +1388,29 @@ with ``i_job_valid`` set. Borrowing matters most for the QR engine. A context
 can only ask for a job when one of its two banks is free, so a heavy context
 regularly misses a grant and would otherwise lose its credit at the next
 refill.
+
+A context's offer also drops with every grant, because ``jmd_jobq`` fetches
+the next channel block only once the engine has read the last one, and it
+stays low for about one job. This is why the QR credit tier serves the
+largest deficit. With one job per turn, a context of weight 16 among 15
+contexts of weight 1 would get one job in 16 while the others still held
+credit. Served by credit, it takes every job it can, which is every other
+job, and the light contexts take the jobs in between. For example,
+``test-sched`` runs one-vector blocks (one QR job each) at weight 16 against
+3 and against 15 contexts of weight 1, and context 0 gets about half of the
+jobs, or its QR ceiling where that is lower. The comparison is the same
+log2(NUM_CTX)-level tree as in the committed tier, over the deficit.
+
+The slot account keeps round robin. There a group can follow its own
+context's last one in the next frame, and a context lifted to one slot of
+credit by a ``RATE`` write must start a group within one turn of the others.
+Served by the largest deficit first, it would wait for every heavier context
+to spend down. The slot account also has no gap like the one after a QR
+grant. The context that took a group at phase 0 counts as backlogged through
+its speculative pick, and a group that waits for its bank, its egress space
+or its a priori LLRs counts as well. A context without a closed group at the
+ingress head has no work, and losing its turn then is what deficit round
+robin intends.
 
 Group issue timing
 ~~~~~~~~~~~~~~~~~~

@@ -712,10 +712,14 @@ module jmd_sched
 
   assign qr_req[0] = qr_cand_r;
 
+  // A context's next job is not ready at the pick after its own grant, so
+  // the credit tier serves the context holding the most credit rather than
+  // one job per turn
   jmd_sched_share #(
-      .UNIT_W  (QR_UNIT_W),
-      .CHARGE_W(QR_CYCLES_W),
-      .PICKS   (QR_PICKS)
+      .UNIT_W     (QR_UNIT_W),
+      .CHARGE_W   (QR_CYCLES_W),
+      .PICKS      (QR_PICKS),
+      .MOST_CREDIT(1'b1)
   ) u_qr_share (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),

@@ -1,16 +1,18 @@
 // Share account of one resource (pipeline slots or QR engine time). Each
 // context has a committed-rate bucket, a ceiling bucket and a deficit, all
 // charged with what the context used. A pick serves the committed context
-// owed the most tokens first, then deficit credit round robin, then a borrow
-// or a refill, never past a ceiling.
+// owed the most tokens first, then deficit credit (round robin, or the most
+// credit first with MOST_CREDIT), then a borrow or a refill, never past a
+// ceiling.
 // i_change gives a context in debt one unit of credit, so a context whose
-// RATE was rewritten is served in its next turn of the credit round robin.
+// RATE was rewritten is served in its next turn of the credit tier.
 module jmd_sched_share
   import jmd_pkg::*;
 #(
     parameter  int UNIT_W   = 4,
     parameter  int CHARGE_W = 5,
     parameter  int PICKS    = 1,
+    parameter  bit MOST_CREDIT = 1'b0,
     localparam int TIER_W   = SHARE_TIER_W
 ) (
     input  logic                i_clk,
@@ -56,6 +58,10 @@ module jmd_sched_share
   localparam logic signed [DEF_W-1:0] DEF_FLOOR = -DEF_W'((WEIGHT_MAX + 1) << UNIT_W);
   localparam logic signed [DEF_W-1:0] DEF_LIFT = DEF_W'(1);
 
+  // Both orders share one compare tree function, so the keys are padded to
+  // the wider of the two
+  localparam int ORDER_W = (KEY_W > DEF_W) ? KEY_W : DEF_W;
+
   if (CHARGE_W > UNIT_W + 1) begin : g_bad_charge
     $error("jmd_sched_share charges must fit in one quantum unit");
   end
@@ -67,8 +73,9 @@ module jmd_sched_share
   logic signed [   BKT_W-1:0] ceiling_r    [NUM_CTX];
   logic signed [   DEF_W-1:0] deficit_r    [NUM_CTX];
   logic        [   CTX_W-1:0] commit_ptr_r;
-  logic        [   KEY_W-1:0] owed         [NUM_CTX];
+  logic        [ ORDER_W-1:0] owed         [NUM_CTX];
   logic        [   CTX_W-1:0] credit_ptr_r;
+  logic        [ ORDER_W-1:0] credit_key   [NUM_CTX];
 
   logic        [WEIGHT_W-1:0] weight       [NUM_CTX];
   logic signed [   DEF_W-1:0] quantum      [NUM_CTX];
@@ -78,6 +85,9 @@ module jmd_sched_share
   logic        [ NUM_CTX-1:0] borrow_ok_r;
   logic                       holding;
   logic                       refill;
+  logic        [ NUM_CTX-1:0] commit_req   [  PICKS];
+  logic        [ NUM_CTX-1:0] credit_req   [  PICKS];
+  logic        [ NUM_CTX-1:0] borrow_req   [  PICKS];
 
   // First requester after the last one served, wrapping around
   function automatic logic [CTX_W-1:0] rr_pick(logic [NUM_CTX-1:0] req, logic [CTX_W-1:0] last);
@@ -99,11 +109,11 @@ module jmd_sched_share
 
   // Requester with the largest key, lowest index among equal keys. The
   // comparisons form a tree, so the path grows with log2(NUM_CTX).
-  function automatic logic [CTX_W-1:0] most_owed(logic [NUM_CTX-1:0] req,
-                                                 logic [KEY_W-1:0] key[NUM_CTX]);
+  function automatic logic [CTX_W-1:0] largest_key(logic [NUM_CTX-1:0] req,
+                                                   logic [ORDER_W-1:0] key[NUM_CTX]);
     logic [NUM_CTX-1:0] valid;
     logic [  CTX_W-1:0] index [NUM_CTX];
-    logic [  KEY_W-1:0] best  [NUM_CTX];
+    logic [ORDER_W-1:0] best  [NUM_CTX];
     for (int c = 0; c < NUM_CTX; c++) begin
       valid[c] = req[c];
       index[c] = CTX_W'(c);
@@ -176,7 +186,18 @@ module jmd_sched_share
     for (int c = 0; c < NUM_CTX; c++) begin
       logic [TOKEN_W-1:0] tokens;
       tokens  = TOKEN_W'(commit_r[c] >>> FRAC_W);
-      owed[c] = {tokens ^ (TOKEN_W'(1) << (TOKEN_W - 1)), CTX_W'(c) > commit_ptr_r};
+      owed[c] = ORDER_W'({tokens ^ (TOKEN_W'(1) << (TOKEN_W - 1)), CTX_W'(c) > commit_ptr_r});
+    end
+  end
+
+  // Credit order: deficit, then whether the context comes after the one
+  // served last. The credit flag is a cycle older than the deficit, so a
+  // deficit that has just gone negative must count as none.
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      logic [DEF_W-2:0] credit;
+      credit = deficit_r[c][DEF_W-1] ? '0 : deficit_r[c][DEF_W-2:0];
+      credit_key[c] = ORDER_W'({credit, CTX_W'(c) > credit_ptr_r});
     end
   end
 
@@ -184,25 +205,23 @@ module jmd_sched_share
   always_comb begin
     for (int p = 0; p < PICKS; p++) begin
       logic [NUM_CTX-1:0] req;
-      logic [NUM_CTX-1:0] commit_req;
-      logic [NUM_CTX-1:0] credit_req;
-      logic [NUM_CTX-1:0] borrow_req;
       req = i_req[p] & ceiling_ok_r;
-      commit_req = req & commit_ok_r;
-      credit_req = req & credit_r;
-      borrow_req = req & borrow_ok_r;
+      commit_req[p] = req & commit_ok_r;
+      credit_req[p] = req & credit_r;
+      borrow_req[p] = req & borrow_ok_r;
       o_pick_valid[p] = req != '0;
-      if (commit_req != '0) begin
-        o_pick_ctx[p]  = most_owed(commit_req, owed);
+      if (commit_req[p] != '0) begin
+        o_pick_ctx[p]  = largest_key(commit_req[p], owed);
         o_pick_tier[p] = TIER_COMMIT;
-      end else if (credit_req != '0) begin
-        o_pick_ctx[p]  = rr_pick(credit_req, credit_ptr_r);
+      end else if (credit_req[p] != '0) begin
+        o_pick_ctx[p] = MOST_CREDIT ? largest_key(credit_req[p], credit_key) :
+            rr_pick(credit_req[p], credit_ptr_r);
         o_pick_tier[p] = TIER_CREDIT;
-      end else if (holding && borrow_req != '0) begin
-        o_pick_ctx[p]  = rr_pick(borrow_req, credit_ptr_r);
+      end else if (holding && borrow_req[p] != '0) begin
+        o_pick_ctx[p]  = rr_pick(borrow_req[p], credit_ptr_r);
         o_pick_tier[p] = TIER_BORROW;
       end else begin
-        o_pick_ctx[p]  = rr_pick((borrow_req != '0) ? borrow_req : req, credit_ptr_r);
+        o_pick_ctx[p]  = rr_pick((borrow_req[p] != '0) ? borrow_req[p] : req, credit_ptr_r);
         o_pick_tier[p] = TIER_REFILL;
       end
     end
@@ -282,6 +301,18 @@ module jmd_sched_share
       lifted_r <= '0;
     end else begin
       lifted_r <= i_change & ~i_flush;
+    end
+  end
+
+  // No credit requester holds more than the one picked
+  if (MOST_CREDIT) begin : g_most_credit
+    for (genvar p = 0; p < PICKS; p++) begin : g_pick
+      for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
+        a_most_credit :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+            o_pick_tier[p] == TIER_CREDIT && credit_req[p][c]
+            |-> credit_key[c][ORDER_W-1:1] <= credit_key[o_pick_ctx[p]][ORDER_W-1:1]);
+      end
     end
   end
 

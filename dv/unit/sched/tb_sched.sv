@@ -147,6 +147,7 @@ module tb_sched;
   int cfg_qr_max;
   int cfg_fetch_min;
   int cfg_fetch_max;
+  bit cfg_fetch_at_start;
   int cfg_drain_min;
   int cfg_drain_max;
   int cfg_egr_cap[N];
@@ -201,6 +202,7 @@ module tb_sched;
   // Job queue and banks
   int job_next[N];
   int job_wait[N];
+  bit job_held[N];
   bank_state_e bk_state[N][2];
   int bk_blk[N][2];
   int bk_drain_timer[N][2];
@@ -423,6 +425,7 @@ module tb_sched;
     rd_active[c] = 0;
     job_next[c]  = 0;
     job_wait[c]  = 0;
+    job_held[c]  = 0;
     for (int b = 0; b < 2; b++) begin
       bk_state[c][b] = BANK_FREE;
       bk_blk[c][b] = -1;
@@ -836,7 +839,11 @@ module tb_sched;
         bk_blk[c][j%2]   = j;
         qr_queue.push_back('{c, j % 2, j, int'(rand_range(cfg_qr_min, cfg_qr_max)), -1});
         job_next[c]++;
-        job_wait[c] = int'(rand_range(cfg_fetch_min, cfg_fetch_max));
+        if (cfg_fetch_at_start) begin
+          job_held[c] = 1'b1;
+        end else begin
+          job_wait[c] = int'(rand_range(cfg_fetch_min, cfg_fetch_max));
+        end
       end
       grants[c]++;
     end
@@ -967,6 +974,12 @@ module tb_sched;
     if (qr_queue.size() > 0) begin
       if (qr_queue[0].started < 0) begin
         qr_queue[0].started = int'(cycle);
+        // The job queue fetches the next channel block once the engine has
+        // read this one
+        if (job_held[qr_queue[0].ctx]) begin
+          job_held[qr_queue[0].ctx] = 1'b0;
+          job_wait[qr_queue[0].ctx] = int'(rand_range(cfg_fetch_min, cfg_fetch_max));
+        end
       end
       if (qr_queue[0].cycles > 0) begin
         qr_queue[0].cycles--;
@@ -1102,7 +1115,8 @@ module tb_sched;
       end
 
       j = job_next[c];
-      job_valid[c] <= (st[c] == CTX_RUNNING) && j < blocks_defined[c] && job_wait[c] == 0;
+      job_valid[c] <= (st[c] == CTX_RUNNING) && j < blocks_defined[c] && job_wait[c] == 0
+          && !job_held[c];
       job[c] <= '{
           ctx: CTX_W'(c),
           epoch: ep[c],
@@ -1232,6 +1246,7 @@ module tb_sched;
     cfg_qr_max = 384;
     cfg_fetch_min = 40;
     cfg_fetch_max = 200;
+    cfg_fetch_at_start = 1'b0;
     cfg_drain_min = 300;
     cfg_drain_max = 450;
     cfg_egr_latency = 400;
@@ -2040,6 +2055,109 @@ module tb_sched;
     end_test("qr_share");
   endtask
 
+  // Context 0 of weight 16 against contexts of weight 1, every block one
+  // vector long and so one QR job of an Nr 16, Nt 8 block. The next channel
+  // block of a context is fetched only once the engine has started its last
+  // job, so its offer drops for about one job after each grant and it can
+  // take at most every other job. It is owed more than that, so it should
+  // get about half of the jobs, or its ceiling where that is lower.
+  task automatic test_qr_weight(int contexts, int ceiling, output real job_share);
+    int  from;
+    int  busy;
+    int  own;
+    int  jobs;
+    int  jobs_before[N];
+    int  light_min;
+    int  light_max;
+    real time_share;
+    real limit;
+    begin_test($sformatf(
+               "QR engine, context 0 of weight 16 against %0d of weight 1, ceiling %0d/256",
+               contexts - 1,
+               ceiling
+               ));
+    setup_defaults();
+    cfg_qr_min = 300;
+    cfg_qr_max = 384;
+    cfg_fetch_min = 40;
+    cfg_fetch_max = 80;
+    cfg_fetch_at_start = 1'b1;
+    cfg_drain_min = 10;
+    cfg_drain_max = 30;
+    for (int c = 0; c < contexts; c++) begin
+      define_blocks(c, MAX_BLOCKS, 2, 1, 1'b0);
+      for (int n = 0; n < MAX_BLOCKS; n++) begin
+        blk_mode[c][n] = make_mode(NT_MAX, MOD_QPSK, K_4);
+      end
+    end
+    weight[0] = 5'd16;
+    ceil_share[0] = 8'(ceiling);
+    global_reset();
+    for (int c = 0; c < contexts; c++) begin
+      enable(c);
+    end
+
+    // Counted after one window, by which the ceiling bucket has spent its
+    // starting burst
+    run_cycles(WINDOW_CYCLES);
+    from = qr_log.size();
+    for (int c = 0; c < N; c++) begin
+      jobs_before[c] = grants[c];
+    end
+    run_cycles(6 * WINDOW_CYCLES);
+
+    busy = 0;
+    own  = 0;
+    for (int t = from; t < qr_log.size(); t++) begin
+      busy += int'(qr_log[t] >= 0);
+      own += int'(qr_log[t] == 0);
+    end
+    jobs = 0;
+    light_min = 1 << 30;
+    light_max = 0;
+    for (int c = 0; c < contexts; c++) begin
+      int taken;
+      taken = grants[c] - jobs_before[c];
+      jobs += taken;
+      if (c > 0) begin
+        light_min = taken < light_min ? taken : light_min;
+        light_max = taken > light_max ? taken : light_max;
+      end
+    end
+    job_share  = real'(grants[0] - jobs_before[0]) / real'(jobs);
+    time_share = real'(own) / real'(qr_log.size() - from);
+    $display(
+        "   context 0 %0d of %0d jobs (%5.2f%%), %5.2f%% of the engine time, engine busy %5.2f%%",
+        grants[0] - jobs_before[0], jobs, 100.0 * job_share, 100.0 * time_share,
+        100.0 * busy / (qr_log.size() - from));
+    $display("   contexts 1 to %0d took %0d to %0d jobs each", contexts - 1, light_min, light_max);
+
+    if (busy < (qr_log.size() - from) * 9 / 10) begin
+      error("QR engine not kept busy");
+    end
+    if (light_min == 0 || light_max > 2 * light_min + 2) begin
+      error($sformatf("contexts of equal weight took %0d to %0d jobs", light_min, light_max));
+    end
+    if (ceiling == 0) begin
+      if (job_share < 0.4) begin
+        error($sformatf("context 0 took %5.2f%% of the jobs", 100.0 * job_share));
+      end
+    end else begin
+      // The ceiling allows a burst of 2,048 cycles and a job in progress at
+      // either end of the count
+      limit = (real'(ceiling) * real'(qr_log.size() - from) / 256.0
+          + 2048.0 + 2.0 * real'(cfg_qr_max)) / real'(qr_log.size() - from);
+      if (time_share < real'(ceiling) / 256.0 - 0.02 || time_share > limit) begin
+        error($sformatf(
+              "context 0 took %5.2f%% of the engine time against a ceiling of %5.2f%%",
+              100.0 * time_share,
+              100.0 * real'(ceiling) / 256.0
+              ));
+      end
+    end
+    end_test("qr_weight");
+  endtask
+
   // Context 0 committed to 25% with 16-vector blocks, whose QR jobs could
   // take far more than a quarter of the engine, against three contexts of
   // weight 16 with one-vector blocks (a QR job per vector)
@@ -2360,6 +2478,10 @@ module tb_sched;
   real commit_share[2];
   real qr_commit_min;
   real qr_commit_share;
+  localparam int QR_WEIGHT_CASES = 5;
+  int qr_weight_ctx[QR_WEIGHT_CASES] = '{4, N, N, N, N};
+  int qr_weight_ceil[QR_WEIGHT_CASES] = '{0, 0, 24, 76, 87};
+  real qr_weight_share[QR_WEIGHT_CASES];
   real commit_all_short;
   int rate_removed_wait;
   real withheld_min[2][2];
@@ -2381,6 +2503,10 @@ module tb_sched;
         test_commit_all(commit_all_short);
       end else if (only == "rate_removed") begin
         test_rate_removed(rate_removed_wait);
+      end else if (only == "qr_weight") begin
+        for (int k = 0; k < QR_WEIGHT_CASES; k++) begin
+          test_qr_weight(qr_weight_ctx[k], qr_weight_ceil[k], qr_weight_share[k]);
+        end
       end else if (only == "egress") begin
         test_egress();
       end else if (only == "apri") begin
@@ -2425,6 +2551,9 @@ module tb_sched;
     test_ceiling();
     test_qr_share(qr_pp);
     test_qr_commit(qr_commit_min, qr_commit_share);
+    for (int k = 0; k < QR_WEIGHT_CASES; k++) begin
+      test_qr_weight(qr_weight_ctx[k], qr_weight_ceil[k], qr_weight_share[k]);
+    end
     for (int kind = 1; kind <= 2; kind++) begin
       test_commit_withheld(kind, 1, 32, withheld_min[kind-1][0], withheld_count[kind-1][0]);
       test_commit_withheld(kind, 3, 11, withheld_min[kind-1][1], withheld_count[kind-1][1]);
@@ -2458,6 +2587,10 @@ module tb_sched;
     $display(
         "committed QR time against one-vector blocks: %5.2f%% overall, %5.2f%% in the worst window",
         100.0 * qr_commit_share, 100.0 * qr_commit_min);
+    for (int k = 0; k < QR_WEIGHT_CASES; k++) begin
+      $display("weight 16 against %0d contexts of weight 1, QR ceiling %0d: %5.2f%% of the jobs",
+               qr_weight_ctx[k] - 1, qr_weight_ceil[k], 100.0 * qr_weight_share[k]);
+    end
     if (errors != 0) begin
       $fatal(1, "FAIL: %0d errors", errors);
     end
