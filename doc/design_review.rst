@@ -524,13 +524,19 @@ Findings
      - The QR account serves the credit holder with the largest deficit,
        through the same compare tree as the committed tier, and ties go
        round robin. The slot account keeps round robin, which the bound after
-       a ``RATE`` change needs.
+       a ``RATE`` change needs. The QR backlog still drops in the gap after
+       a grant, which costs the context no credit once the order is by
+       credit.
      - ``test-sched`` runs the case with the job offer low from each grant
        until the engine has started the job and the next block is fetched,
        against 3 and 15 contexts of weight 1 and with QR ceilings of 24, 76
-       and 87. It passes at seed 1 with 50.0% and 47.2% of the jobs and
-       9.1%, 29.6% and 34.2% of the engine time, where the RTL before the fix
-       gave 31.4%, 8.7%, 9.3%, 9.6% and 9.5%.
+       and 87. It passes at seeds 1 to 3 with 47.2% to 50.0% of the jobs
+       without a ceiling and within 0.3 points of each ceiling in engine
+       time. At seed 1 the RTL before the fix gave 31.4% and 8.7% of the
+       jobs and 9.3%, 9.6% and 9.5% of the engine time.
+       ``test-top-qr_weight`` (48.94% of the jobs) and
+       ``test-top-qr_ceiling`` pass at seeds 1 to 3 in the full build, and
+       ``test-top-reduced-qr_weight`` (50.00%) at seed 1.
    * - AP-1
      - One context with flagged blocks n and n+1 of 16 vectors at Nt 8,
        64QAM. All 48 a priori beats of block n are stored and none of block

@@ -1386,8 +1386,8 @@ A context is backlogged in the slot account while it is RUNNING or DRAINING
 with a group at the ingress head, and in the QR account while it is RUNNING
 with ``i_job_valid`` set. Borrowing matters most for the QR engine. A context
 can only ask for a job when one of its two banks is free, so a heavy context
-regularly misses a grant and would otherwise lose its credit at the next
-refill.
+regularly misses a grant, and a refill then would hand every other context a
+new quantum while it waits.
 
 A context's offer also drops with every grant, because ``jmd_jobq`` fetches
 the next channel block only once the engine has read the last one, and it
@@ -1400,6 +1400,13 @@ job, and the light contexts take the jobs in between. For example,
 3 and against 15 contexts of weight 1, and context 0 gets about half of the
 jobs, or its QR ceiling where that is lower. The comparison is the same
 log2(NUM_CTX)-level tree as in the committed tier, over the deficit.
+
+In that gap the context does not count as backlogged, so a pick then may
+refill every deficit instead of letting the others borrow. This costs the
+context nothing. A refill sets a positive deficit to one quantum, and a
+deficit never holds more than that unless ``WEIGHT`` has been lowered, so the
+context keeps its credit. Once its next job is offered it is served ahead of
+every context that holds less.
 
 The slot account keeps round robin. There a group can follow its own
 context's last one in the next frame, and a context lifted to one slot of

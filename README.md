@@ -141,18 +141,18 @@ vector completions), the test says so in its output.
 | rate of the other 15 contexts while one decoder withholds credits | 4 cycles per vector | 3.998 cycles per vector (from LLR vector completions) | `test-top-withhold` |
 | rate of the other contexts while one decoder grants one beat at a time | 4 cycles per vector | 4.000 (QPSK Nt 2), 3.972 (64QAM Nt 8) cycles per vector | `test-top-trickle`, `test-top-trickle_heavy` |
 | slot share, 8:4:2:2, every 16,384-cycle window, lengths multiples of 16 | 3 points | 0.02 points worst (0.0% of the share) | `test-top-iso_fairness` (`measure-isolation`) |
-| the same, lengths not multiples of 16 | 3 points | 0.66 points worst (5.1% of the share) | `test-top-iso_fairness_odd` (`measure-isolation`) |
-| committed 25% against 15 flooding contexts, every 16,384-cycle window | at least 25% | 25.24% worst window, 25.59% overall | `test-top-iso_committed` (`measure-isolation`) |
+| the same, lengths not multiples of 16 | 3 points | 0.81 points worst (4.7% of the share) | `test-top-iso_fairness_odd` (`measure-isolation`) |
+| committed 25% against 15 flooding contexts, every 16,384-cycle window | at least 25% | 25.27% worst window (LLR vector completions), 25.57% overall | `test-top-iso_committed` (`measure-isolation`) |
 | committed 25% against 15 flooding contexts whose sinks grant LLR credits in bursts, every 16,384-cycle window in which it was eligible throughout | at least 25% | 26.44% worst window (seeds 1 to 3, slots counted at issue) | `test-top-iso_committed_bursty` (`measure-isolation`) |
-| committed 25% beside a context of one-vector blocks (a QR job per vector) | at least 25% of slots and of QR time | 75.82% of slots in the worst window, 49.23% of QR time over the run | `test-top-iso_qr_share` (`measure-isolation`) |
+| committed 25% beside a context of one-vector blocks (a QR job per vector) | at least 25% of slots and of QR time | 75.83% of slots in the worst window, 49.23% of QR time over the run | `test-top-iso_qr_share` (`measure-isolation`) |
 | every context committed, the sum of `2 R + 3` at its bound of 512, all backlogged, every 16,384-cycle window | at least `R`/256 each | 1.009 of `R` worst (context 0 at `R` = 116) | `test-top-iso_committed_all` |
-| wait for the next group after a 25% commitment is removed, 15 contexts of weight 16 flooding | 1,152 cycles (the specification's bound) | 552 cycles worst over 3 removals | `test-top-rate_removed` |
+| wait for the next group after a 25% commitment is removed, 15 contexts of weight 16 flooding | 1,152 cycles (the specification's bound) | 559 cycles worst over 3 removals | `test-top-rate_removed` |
 | `RATE` writes outside the committed region | refused, register unchanged, `EVENT.RATE_ERR` | every such write refused, every write inside taken | `test-top-rate_refused` |
 | group issue to last LLR beat, K 16, alone | 400 cycles | 348 (QPSK), 350 (64QAM, Nt 8) cycles worst over 8 groups, seed 1 (357 and 358 from the last sample beat) | `test-top-latency` |
 | the same with the 15 other contexts backlogged | 400 cycles | 350 cycles worst over all 983 groups of the 16 contexts, seed 1 | `test-top-iso_latency_loaded` |
 | sorted QR, 16 x 8 with write-back | 384 cycles | 351 cycles worst | `test-sqrd-full` |
 | level stage latency (lvl and bmrg) | 18 cycles | 16 cycles (15 in the reduced build) | `test-lvl` |
-| sustained rate, all 16 contexts flagged with a priori LLRs supplied, Nt 8, 64QAM, beats of three contexts in every frame | 4 cycles per vector | 4.000 cycles per vector over 2,534 to 2,550 vectors, seeds 1 to 3 (from LLR vector completions) | `test-top-apri_rate16` |
+| sustained rate, all 16 contexts flagged with a priori LLRs supplied, Nt 8, 64QAM, beats of three contexts in every frame | 4 cycles per vector | 4.000 cycles per vector over 2,486 to 2,518 vectors, seeds 1 to 3 (from LLR vector completions) | `test-top-apri_rate16` |
 | rate of the other 15 contexts while one decoder withholds a priori LLRs | 4 cycles per vector | 4.000 cycles per vector, seeds 1 to 3 | `test-top-apri_withhold` |
 | group issue to last LLR beat, K 16, with a priori LLRs, alone and with the other contexts flagged and backlogged | 400 cycles | 350 cycles alone, 350 cycles loaded over 788 groups | `test-top-apri_latency`, `test-top-apri_latency_loaded` |
 | extrinsic mutual information of the bit-exact against the double model, Gaussian a priori LLRs of I_A 0, 0.5 and 0.9, 8 x 16, 64QAM, K 16, SNR of SER 1e-2, both channels | 0.02 bit | 0.00015 bit worst (LLR scale 16), 0.00005 bit (LLR scale 64) | `accuracy-apriori` |
@@ -167,11 +167,15 @@ vector completions), the test says so in its output.
 | gate level, reduced netlist synthesized by units and stitched (see Implementation) | one top-level test passes, control outputs known from X | the stitched netlist of ba15c04, before the falling-edge write data of `jmd_chst_qh_store` and the a priori input, leaves reset with its 13 control outputs known over 2,219 cycles from X (`gate-reset-top`), and so do the four units that drive them, alone (`gate-reset`). The smoke test passes on the netlist in 702 cycles, as on the RTL (`gate-smoke`) | `gate-reset`, `gate-smoke`, `gate-reset-top` |
 
 The scheduler's own testbench gives the same targets with behavioural
-neighbours (`test-sched`): 25.22% worst window for one committed context,
+neighbours (`test-sched`): 25.17% worst window for one committed context,
 0.00 and 0.93 points for 8:4:2:2. When the decoders hold back the read-out of
 egress words, in bursts or at a rate that walks, the worst window in which a
-committed context was eligible throughout is 25.05% (three contexts
+committed context was eligible throughout is 25.02% (three contexts
 committed, seeds 1 to 3), except for the case below (`test-sched-shortfall`).
+A context of weight 16 whose next QR job is ready only about one job after
+its grant gets 47.2% to 50.0% of the QR jobs against 3 or 15 contexts of
+weight 1, and its share of the engine time comes within 0.3 points of a QR
+ceiling of 24, 76 or 87/256 (seeds 1 to 3).
 
 The synthesis, layout, timing between parts and gate-level runs are
 described in Implementation (`doc/implementation.rst`), with their tables by
@@ -188,8 +192,8 @@ feature, with its reason.
   phase of the write against the vector slots, so that vector may be one the
   reset discards.
 - Fairness is read as 3 percentage points of the weight's share. With block
-  lengths that are not multiples of 16 the worst window is 0.66 points off,
-  which is 5.1% of the share, so the relative reading of 3% is missed.
+  lengths that are not multiples of 16 the worst window is 0.81 points off,
+  which is 4.7% of the share, so the relative reading of 3% is missed.
 - The committed share of QR time holds over a run, but a single 16,384-cycle
   window can fall up to two jobs short (`test-sched`).
 - Committed rates may add up to the pipeline less 1.5/256 for each committed
@@ -240,7 +244,7 @@ feature, with its reason.
   single committed context runs short of its own egress space and no window
   counts. The 24.83% seen earlier with another decoder stimulus was not
   reproduced. `test-sched` at seeds 1 to 3, and its four withheld runs alone
-  at seeds 4 to 8, stay at 25.05% or more.
+  at seeds 4 to 8, stay at 25.02% or more.
 - Parts synthesized alone add up to about 3% more cells than the reduced
   build (833,433 with every level stage against 811,413 on 740bb2c),
   because no logic is shared or removed across a part's ports.
