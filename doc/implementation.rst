@@ -447,10 +447,14 @@ beside synthesis and simulation. The synthesized parts are summed after the
 parts table above.
 
 Layouts of this tree, with the a priori input, have started with the level
-stage parts, whose ports the wider vector tag changed. They come from
-153827f, whose RTL is this tree's, and every one passes. ``jmd_lvl_cancel``
-and ``jmd_bmrg`` of the other stages, ``jmd_apri`` and the other changed
-parts have no layout of this tree yet.
+stage parts, whose ports the wider vector tag changed, and with
+``jmd_apri``. The level stage parts come from 153827f and ``jmd_apri`` from
+54dbd9e, whose RTL of these parts is this tree's, and every one passes.
+``jmd_apri`` took 1 h 45 min and peaked at 13.9 GB in detailed routing. Its
+worst hold path at BC (+1.5 ps) runs from the cycle counter of its delay
+line into the read address of a ``fakeregfile_128x64``. ``jmd_lvl_cancel``
+and ``jmd_bmrg`` of the other stages and the other changed parts have no
+layout of this tree yet.
 
 +-----------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-------------------------------+
 | part                        | cells  | utilization | WC setup / hold    | BC setup / hold    | DRC | unrouted | commit  | make target                   |
@@ -468,6 +472,8 @@ parts have no layout of this tree yet.
 | ``jmd_lvl_cancel``, stage 3 | 4,672  | 43.1%       | +1179.6 / +12.3 ps | +1739.7 / +1.8 ps  | 0   | 0        | 153827f | ``pnr-jmd_lvl_cancel_stage3`` |
 +-----------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-------------------------------+
 | ``jmd_lvl_cancel``, stage 2 | 4,201  | 43.2%       | +1255.7 / +13.4 ps | +1773.4 / +1.9 ps  | 0   | 0        | 153827f | ``pnr-jmd_lvl_cancel_stage2`` |
++-----------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-------------------------------+
+| ``jmd_apri``                | 31,887 | 41.0%       | +1048.9 / +40.9 ps | +1764.4 / +1.5 ps  | 0   | 0        | 54dbd9e | ``pnr-jmd_apri``              |
 +-----------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-------------------------------+
 
 Earlier layouts (14 parts, all passing, worst WC setup +386.6 ps) used the
