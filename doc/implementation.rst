@@ -448,8 +448,9 @@ parts table above.
 
 Layouts of this tree, with the a priori input, have started with the level
 stage parts, whose ports the wider vector tag changed, and with
-``jmd_apri``. The level stage parts come from 153827f and ``jmd_apri`` from
-54dbd9e, whose RTL of these parts is this tree's, and every one passes.
+``jmd_apri`` and ``jmd_jobq``. The level stage parts come from 153827f and
+the others from 54dbd9e, whose RTL of these parts is this tree's, and every
+one passes.
 ``jmd_apri`` took 1 h 45 min and peaked at 13.9 GB in detailed routing. Its
 worst hold path at BC (+1.5 ps) runs from the cycle counter of its delay
 line into the read address of a ``fakeregfile_128x64``. ``jmd_lvl_cancel``
@@ -474,6 +475,8 @@ layout of this tree yet.
 | ``jmd_lvl_cancel``, stage 2 | 4,201  | 43.2%       | +1255.7 / +13.4 ps | +1773.4 / +1.9 ps  | 0   | 0        | 153827f | ``pnr-jmd_lvl_cancel_stage2`` |
 +-----------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-------------------------------+
 | ``jmd_apri``                | 31,887 | 41.0%       | +1048.9 / +40.9 ps | +1764.4 / +1.5 ps  | 0   | 0        | 54dbd9e | ``pnr-jmd_apri``              |
++-----------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-------------------------------+
+| ``jmd_jobq``                | 14,676 | 42.5%       | +1238.0 / +37.9 ps | +1824.3 / +17.0 ps | 0   | 0        | 54dbd9e | ``pnr-jmd_jobq``              |
 +-----------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-------------------------------+
 
 Earlier layouts (14 parts, all passing, worst WC setup +386.6 ps) used the
