@@ -626,3 +626,26 @@ Findings
        to 3. No vector issues when the a priori block has already ended
        with the wrong length, and exactly 32 when it ends wrong after two
        groups.
+   * - 47
+     - Context 0 alone on the QR engine at ``WEIGHT`` 1 with a QR ceiling of
+       24, one-vector blocks, jobs of 900 to 1,000 cycles and its next
+       channel block fetched 40 to 80 cycles after a job starts. The engine
+       has a one-deep job slot, so while a job ran its next one was granted
+       into the slot on the uncharged bucket. Both charges arrived later,
+       and the second was mostly clipped at the bucket floor of -1,024
+       cycles. Over 12 windows of 16,384 cycles the context used 16.29% of
+       the engine against a ceiling of 9.38%. The committed
+       bucket lost charges in the same way when its tier granted a second
+       job.
+     - serious
+     - The QR account counts each context's jobs granted and not yet
+       charged. The ceiling check, and the committed check of the committed
+       tier, ask for one token plus 1,023 cycles for each of them, so no
+       charge is clipped. A flush clears the count.
+     - ``test-sched`` checks every span of a run against the ceiling row
+       for one context alone at ceilings of 24 and 76 and beside three
+       others at 24, and passes at seeds 1 to 3 with at most 2,865 cycles
+       above ``C/256`` against 3,047 allowed. At seed 1 the RTL before the
+       fix used 32,029 engine cycles against the 21,479 the row allows
+       alone at 24, 72,116 against 61,416 at 76, and 26,902 against 21,480
+       beside three others.

@@ -780,6 +780,15 @@ ceiling (``C > 0``)           at most ``C/256`` of the slots plus 48 (a burst of
                               and the job in progress
 ============================= ==========================================================
 
+A QR job is charged when it finishes, and its length is only known then.
+Until then, the committed and ceiling buckets count it at the longest
+length a job can report (1,023 cycles). A context with a QR ceiling is
+therefore given a second job while its first one is queued or running only
+if its ceiling bucket holds both at that length, and the same holds for a
+second job taken from its commitment. For example, a context alone on the
+engine with ``C = 24`` waits for each job to finish before the next one is
+granted.
+
 Groups are never split, so a committed context can wait for another
 context's group of up to 16 vectors. To make up for this within every
 window, the committed account fills at ``(R + 1.5)/256``, and a context that

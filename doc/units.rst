@@ -1304,6 +1304,19 @@ when its group starts, with the group length, which comes to one per vector
 issued. A QR job is charged with ``i_qr_done_cycles`` when ``i_qr_done``
 arrives, so a job retired without ``o_done`` costs nothing.
 
+Because a QR job is charged only when it finishes, the QR account counts
+for each context the jobs granted and not yet charged (at most three). The
+committed-bucket check of the committed tier and the ceiling check of every
+tier then ask for one token plus 1,023 cycles, the largest charge, for each
+of those jobs. A job granted while the bucket passes this check can never
+take the bucket below -1,022 cycles, so no charge is clipped at the floor of
+-1,024. Without the reservation, a context alone on the engine with a
+ceiling took a second job into the engine's one-deep slot while its first
+one ran, and most of the second charge was lost at the floor. A flush
+clears the count, which also covers a job that a context reset retires
+without ``i_qr_done``, because every such reset ends in a flush. The slot
+account charges a group when it starts and needs no count.
+
 =================================== ========================== ===========================
 quantity                            slot account               QR account
 =================================== ========================== ===========================
@@ -1380,7 +1393,23 @@ A committed context keeps its share over a run, while a 16,384-cycle window
 can be up to two jobs short.
 
 A ceiling lets a context have ``ceil/256`` of the slots plus the two-group
-burst of its full bucket and the group in progress.
+burst of its full bucket and the group in progress. In the QR account it
+allows ``ceil/256`` of the engine cycles plus the 2,048 cycles of the full
+bucket and one job. The charges that land in a span are its refill plus
+the fall of the bucket, which starts at 2,048 at most and never ends below
+-1,022. A job still running at the end of the span is not charged yet, but
+the bucket still holds its 1,023 cycles then, so the fall is smaller by at
+least as much as the job has run. ``test-sched`` checks every span of a run for one
+context alone at ceilings of 24 and 76 and for one beside three others at
+24, with jobs of 900 to 1,000 cycles.
+
+The committed bucket has the same reservation in the committed tier. There
+a second job taken on one token clipped the first charge in the same way,
+and the context got engine time that no bucket paid for. With the rate sum
+at its bound that time is taken from the other committed contexts. Grants
+of the other tiers are not held back, so the committed bucket still stops
+at its floor when the context lives on its weighted share, which is what
+bounds its debt.
 
 A context is backlogged in the slot account while it is RUNNING or DRAINING
 with a group at the ingress head, and in the QR account while it is RUNNING
@@ -1529,4 +1558,7 @@ cycles. ``i_qr_ready`` falls two cycles after the grant leaves, before the
 next decision, and ``jmd_jobq`` and ``jmd_chst`` have shown the grant before
 the context is requested again. Because a job is charged only when it
 finishes, a context can receive its second job before its first one is
-charged. That debt is repaid from its later credit.
+charged. Its deficit repays that debt from its later credit, and its buckets
+hold the reservation described under Scheduler shares. The count of
+uncharged jobs moves with the registered grant and charge, in the same
+cycle as the buckets, so the bucket status a cycle later sees both.

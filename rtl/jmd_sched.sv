@@ -714,12 +714,13 @@ module jmd_sched
 
   // A context's next job is not ready at the pick after its own grant, so
   // the credit tier serves the context holding the most credit rather than
-  // one job per turn
+  // one job per turn. Jobs are charged when they finish.
   jmd_sched_share #(
       .UNIT_W     (QR_UNIT_W),
       .CHARGE_W   (QR_CYCLES_W),
       .PICKS      (QR_PICKS),
-      .MOST_CREDIT(1'b1)
+      .MOST_CREDIT(1'b1),
+      .LATE_CHARGE(1'b1)
   ) u_qr_share (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),

@@ -6,14 +6,18 @@
 // ceiling.
 // i_change gives a context in debt one unit of credit, so a context whose
 // RATE was rewritten is served in its next turn of the credit tier.
+// With LATE_CHARGE a use is charged some time after its grant, so a bucket
+// must also hold the largest charge of every grant still unpaid, and no
+// charge is ever clipped at the bucket floor.
 module jmd_sched_share
   import jmd_pkg::*;
 #(
-    parameter  int UNIT_W   = 4,
-    parameter  int CHARGE_W = 5,
-    parameter  int PICKS    = 1,
+    parameter  int UNIT_W      = 4,
+    parameter  int CHARGE_W    = 5,
+    parameter  int PICKS       = 1,
     parameter  bit MOST_CREDIT = 1'b0,
-    localparam int TIER_W   = SHARE_TIER_W
+    parameter  bit LATE_CHARGE = 1'b0,
+    localparam int TIER_W      = SHARE_TIER_W
 ) (
     input  logic                i_clk,
     input  logic                i_rst_n,
@@ -62,8 +66,18 @@ module jmd_sched_share
   // the wider of the two
   localparam int ORDER_W = (KEY_W > DEF_W) ? KEY_W : DEF_W;
 
+  // Unpaid grants. A bucket at one token can pay one more grant at the
+  // largest charge without reaching the floor, and the cap of two units
+  // admits no more than three unpaid grants.
+  localparam int UNPAID_MAX = BKT_UNITS + 1;
+  localparam int UNPAID_W = $clog2(UNPAID_MAX + 1);
+  localparam logic signed [BKT_W-1:0] CHARGE_MAX = BKT_W'(((1 << CHARGE_W) - 1) << FRAC_W);
+
   if (CHARGE_W > UNIT_W + 1) begin : g_bad_charge
     $error("jmd_sched_share charges must fit in one quantum unit");
+  end
+  if (LATE_CHARGE && CHARGE_W > UNIT_W) begin : g_bad_late_charge
+    $error("jmd_sched_share late charges must stay below one quantum unit");
   end
   if ((NUM_CTX & (NUM_CTX - 1)) != 0) begin : g_bad_ctx
     $error("jmd_sched_share needs a power-of-two NUM_CTX");
@@ -79,6 +93,7 @@ module jmd_sched_share
 
   logic        [WEIGHT_W-1:0] weight       [NUM_CTX];
   logic signed [   DEF_W-1:0] quantum      [NUM_CTX];
+  logic signed [   BKT_W-1:0] need         [NUM_CTX];
   logic        [ NUM_CTX-1:0] commit_ok_r;
   logic        [ NUM_CTX-1:0] ceiling_ok_r;
   logic        [ NUM_CTX-1:0] credit_r;
@@ -161,6 +176,46 @@ module jmd_sched_share
     end
   end
 
+  // Grants not yet charged. A flush clears them, which also covers a job
+  // that a context reset retires without a charge.
+  if (LATE_CHARGE) begin : g_unpaid
+    logic [UNPAID_W-1:0] unpaid_r[NUM_CTX];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        for (int c = 0; c < NUM_CTX; c++) begin
+          unpaid_r[c] <= '0;
+        end
+      end else begin
+        for (int c = 0; c < NUM_CTX; c++) begin
+          logic granted;
+          logic paid;
+          granted = i_grant && i_grant_ctx == CTX_W'(c);
+          paid = i_charge && i_charge_ctx == CTX_W'(c) && unpaid_r[c] != '0;
+          if (i_flush[c]) begin
+            unpaid_r[c] <= '0;
+          end else if (granted && !paid) begin
+            unpaid_r[c] <= unpaid_r[c] + 1'b1;
+          end else if (paid && !granted) begin
+            unpaid_r[c] <= unpaid_r[c] - 1'b1;
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        need[c] = BKT_TOKEN + $signed(BKT_W'(unpaid_r[c])) * CHARGE_MAX;
+      end
+    end
+  end else begin : g_paid
+    always_comb begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        need[c] = BKT_TOKEN;
+      end
+    end
+  end
+
   // Status, a cycle behind the counters
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -170,8 +225,8 @@ module jmd_sched_share
       borrow_ok_r  <= '0;
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
-        commit_ok_r[c]  <= (i_rate[c] != '0) && (commit_r[c] >= BKT_TOKEN) && !i_flush[c];
-        ceiling_ok_r[c] <= (i_ceil[c] == '0) || (ceiling_r[c] >= BKT_TOKEN) || i_flush[c];
+        commit_ok_r[c]  <= (i_rate[c] != '0) && (commit_r[c] >= need[c]) && !i_flush[c];
+        ceiling_ok_r[c] <= (i_ceil[c] == '0) || (ceiling_r[c] >= need[c]) || i_flush[c];
         credit_r[c]     <= (deficit_r[c] > 0) && !i_flush[c];
         borrow_ok_r[c]  <= (deficit_r[c] + quantum[c] > 0) || i_flush[c];
       end
@@ -313,6 +368,54 @@ module jmd_sched_share
             o_pick_tier[p] == TIER_CREDIT && credit_req[p][c]
             |-> credit_key[c][ORDER_W-1:1] <= credit_key[o_pick_ctx[p]][ORDER_W-1:1]);
       end
+    end
+  end
+
+  if (LATE_CHARGE) begin : g_unpaid_check
+    localparam int PICK_AGE = 4;
+
+    // A grant whose pick saw no ceiling was not paid for in the ceiling
+    // bucket, so its charge may still clip there
+    logic [ NUM_CTX-1:0] unchecked_r;
+    logic [PICK_AGE-1:0] no_ceiling_r[NUM_CTX];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        unchecked_r <= '0;
+        for (int c = 0; c < NUM_CTX; c++) begin
+          no_ceiling_r[c] <= '1;
+        end
+      end else begin
+        for (int c = 0; c < NUM_CTX; c++) begin
+          logic granted;
+          granted = i_grant && i_grant_ctx == CTX_W'(c);
+          no_ceiling_r[c] <= {no_ceiling_r[c][PICK_AGE-2:0], i_ceil[c] == '0};
+          if (i_flush[c]) begin
+            unchecked_r[c] <= 1'b0;
+          end else if (granted && (no_ceiling_r[c] != '0 || i_ceil[c] == '0)) begin
+            unchecked_r[c] <= 1'b1;
+          end else if (g_unpaid.unpaid_r[c] == '0 && !granted) begin
+            unchecked_r[c] <= 1'b0;
+          end
+        end
+      end
+    end
+
+    for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
+      a_unpaid_no_wrap :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          i_grant && i_grant_ctx == CTX_W'(c) |-> int'(g_unpaid.unpaid_r[c]) < UNPAID_MAX);
+
+      a_charge_was_granted :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          i_charge && i_charge_ctx == CTX_W'(c) |-> g_unpaid.unpaid_r[c] != '0);
+
+      // The committed bucket may still reach its floor through grants of
+      // the other tiers, which is what bounds a committed context's debt
+      a_ceiling_not_clipped :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          i_charge && i_charge_ctx == CTX_W'(c) && !i_flush[c] && i_ceil[c] != '0
+          && !unchecked_r[c] |=> ceiling_r[c] > BKT_FLOOR);
     end
   end
 

@@ -265,6 +265,7 @@ module tb_sched;
   int grants[N];
   int faults[N];
   longint qr_cycles[N];
+  int qr_job_max[N];
   int frame_log[$];
   int qr_log[$];
   int frame_single[$];
@@ -387,6 +388,7 @@ module tb_sched;
       pops[c] = 0;
       apr_faults[c] = 0;
       qr_cycles[c] = 0;
+      qr_job_max[c] = 0;
       egr_withheld[c] = 1'b0;
       drain_rate[c] = 4;
       drain_credit[c] = 0;
@@ -994,6 +996,9 @@ module tb_sched;
           qr_done_next = 1'b1;
           qr_done_ctx_next = c;
           qr_done_cycles_next = int'(cycle) - qr_queue[0].started + 1;
+          if (qr_done_cycles_next > qr_job_max[c]) begin
+            qr_job_max[c] = qr_done_cycles_next;
+          end
           if (qr_done_cycles_next > 1023) begin
             qr_done_cycles_next = 1023;
           end
@@ -2158,6 +2163,81 @@ module tb_sched;
     end_test("qr_weight");
   endtask
 
+  // QR ceiling row with jobs near the longest a charge can report: context 0
+  // alone at weight 1, or at weight 16 beside three contexts of weight 1,
+  // one-vector blocks and the next job fetched soon after the last one has
+  // started. Over every span of the run, context 0 must stay within C/256 of
+  // the engine cycles plus the full bucket of 2,048 cycles and one job.
+  task automatic test_qr_ceiling_row(int contexts, int ceiling, output real worst_excess);
+    longint own;
+    longint low;
+    longint excess;
+    longint allowed;
+    int length;
+    real time_share;
+    begin_test($sformatf(
+               "QR ceiling %0d/256 on context 0 with %0d other contexts and jobs of 900 to 1000 cycles",
+               ceiling,
+               contexts - 1
+               ));
+    setup_defaults();
+    cfg_qr_min = 900;
+    cfg_qr_max = 1000;
+    cfg_fetch_min = 40;
+    cfg_fetch_max = 80;
+    cfg_fetch_at_start = 1'b1;
+    cfg_drain_min = 10;
+    cfg_drain_max = 30;
+    for (int c = 0; c < contexts; c++) begin
+      define_blocks(c, MAX_BLOCKS, 2, 1, 1'b0);
+      for (int n = 0; n < MAX_BLOCKS; n++) begin
+        blk_mode[c][n] = make_mode(NT_MAX, MOD_QPSK, K_4);
+      end
+    end
+    weight[0] = contexts > 1 ? 5'd16 : 5'd1;
+    ceil_share[0] = 8'(ceiling);
+    global_reset();
+    for (int c = 0; c < contexts; c++) begin
+      enable(c);
+    end
+    run_cycles(12 * WINDOW_CYCLES);
+
+    // Largest excess over C/256 of any span, in 1/256 cycle
+    own = 0;
+    low = 0;
+    excess = 0;
+    for (int t = 0; t < qr_log.size(); t++) begin
+      own += longint'(qr_log[t] == 0);
+      if (256 * own - longint'(ceiling) * longint'(t + 1) - low > excess) begin
+        excess = 256 * own - longint'(ceiling) * longint'(t + 1) - low;
+      end
+      if (256 * own - longint'(ceiling) * longint'(t + 1) < low) begin
+        low = 256 * own - longint'(ceiling) * longint'(t + 1);
+      end
+    end
+    length = qr_job_max[0];
+    allowed = 256 * (2048 + longint'(length));
+    worst_excess = real'(excess) / 256.0;
+    time_share = real'(own) / real'(qr_log.size());
+    $display("   context 0 %0d of %0d engine cycles (%5.2f%%), row allows %0d over the run",
+             own, qr_log.size(), 100.0 * time_share,
+             (longint'(ceiling) * longint'(qr_log.size()) + allowed) / 256);
+    $display("   worst span %0.1f cycles above C/256, allowed 2,048 and a job of %0d", worst_excess,
+             length);
+    if (excess > allowed) begin
+      error($sformatf(
+            "context 0 exceeded its QR ceiling by %0.1f cycles in a span", worst_excess));
+    end
+    if (time_share < real'(ceiling) / 256.0 - 0.02) begin
+      error($sformatf(
+            "context 0 took %5.2f%% of the engine under a ceiling of %5.2f%%",
+            100.0 * time_share,
+            100.0 * real'(ceiling) / 256.0
+            ));
+    end
+    end_test("qr_ceiling_row");
+  endtask
+
   // Context 0 committed to 25% with 16-vector blocks, whose QR jobs could
   // take far more than a quarter of the engine, against three contexts of
   // weight 16 with one-vector blocks (a QR job per vector)
@@ -2482,6 +2562,10 @@ module tb_sched;
   int qr_weight_ctx[QR_WEIGHT_CASES] = '{4, N, N, N, N};
   int qr_weight_ceil[QR_WEIGHT_CASES] = '{0, 0, 24, 76, 87};
   real qr_weight_share[QR_WEIGHT_CASES];
+  localparam int QR_ROW_CASES = 3;
+  int qr_row_ctx[QR_ROW_CASES] = '{1, 1, 4};
+  int qr_row_ceil[QR_ROW_CASES] = '{24, 76, 24};
+  real qr_row_excess[QR_ROW_CASES];
   real commit_all_short;
   int rate_removed_wait;
   real withheld_min[2][2];
@@ -2506,6 +2590,10 @@ module tb_sched;
       end else if (only == "qr_weight") begin
         for (int k = 0; k < QR_WEIGHT_CASES; k++) begin
           test_qr_weight(qr_weight_ctx[k], qr_weight_ceil[k], qr_weight_share[k]);
+        end
+      end else if (only == "qr_ceiling") begin
+        for (int k = 0; k < QR_ROW_CASES; k++) begin
+          test_qr_ceiling_row(qr_row_ctx[k], qr_row_ceil[k], qr_row_excess[k]);
         end
       end else if (only == "egress") begin
         test_egress();
@@ -2554,6 +2642,9 @@ module tb_sched;
     for (int k = 0; k < QR_WEIGHT_CASES; k++) begin
       test_qr_weight(qr_weight_ctx[k], qr_weight_ceil[k], qr_weight_share[k]);
     end
+    for (int k = 0; k < QR_ROW_CASES; k++) begin
+      test_qr_ceiling_row(qr_row_ctx[k], qr_row_ceil[k], qr_row_excess[k]);
+    end
     for (int kind = 1; kind <= 2; kind++) begin
       test_commit_withheld(kind, 1, 32, withheld_min[kind-1][0], withheld_count[kind-1][0]);
       test_commit_withheld(kind, 3, 11, withheld_min[kind-1][1], withheld_count[kind-1][1]);
@@ -2590,6 +2681,11 @@ module tb_sched;
     for (int k = 0; k < QR_WEIGHT_CASES; k++) begin
       $display("weight 16 against %0d contexts of weight 1, QR ceiling %0d: %5.2f%% of the jobs",
                qr_weight_ctx[k] - 1, qr_weight_ceil[k], 100.0 * qr_weight_share[k]);
+    end
+    for (int k = 0; k < QR_ROW_CASES; k++) begin
+      $display(
+          "QR ceiling %0d with %0d other contexts: worst span %0.1f cycles above the ceiling share",
+          qr_row_ceil[k], qr_row_ctx[k] - 1, qr_row_excess[k]);
     end
     if (errors != 0) begin
       $fatal(1, "FAIL: %0d errors", errors);
