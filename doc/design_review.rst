@@ -649,3 +649,24 @@ Findings
        fix used 32,029 engine cycles against the 21,479 the row allows
        alone at 24, 72,116 against 61,416 at 76, and 26,902 against 21,480
        beside three others.
+   * - 48
+     - Context 0 at ``WEIGHT`` 1 lives on a 25% commitment beside 15
+       contexts of weight 16, all with one-vector blocks and QR jobs of 900
+       to 1,000 cycles, and its ``RATE`` is cleared. The lift to one QR
+       cycle of credit put it last in the QR credit order, which serves the
+       largest deficit, so it waited for the heavy contexts to spend their
+       quanta. When one of its own jobs was running at the write, that job's
+       charge took the lifted deficit negative again. The interface promised
+       a turn in the next round of the weighted round robin.
+     - serious
+     - A ``RATE`` change sets a turn flag in the QR account. The flag sits
+       above the deficit in the credit order and keeps the deficit at one
+       QR cycle or more until the context is granted a job outside the
+       committed tier. A flush clears it.
+     - ``test-sched`` clears the commitment four times with no job of the
+       context in the engine and four times with one running, and checks
+       that the next grant comes within 16 cycles of the end of the engine's
+       job once the context can start one. It passes at seeds 1 to 3, every
+       grant 2 cycles after that end. Run alone at seed 1, the RTL before the
+       fix gave no grant within 300,000 cycles in five of the eight rounds
+       and the first grant after 155,471 to 223,146 cycles in the others.

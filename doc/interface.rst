@@ -830,14 +830,23 @@ so a context that has lived on its committed share can be far in debt. When a
 in both accounts if its deficit is lower (a deficit of 1 slot and of 1 QR
 cycle). This is within the range that a backlogged context without a
 commitment can have. A context whose ``RATE`` is set to 0 is then served in
-its next turn of the weighted round robin. In the QR account that turn comes
-once no context that holds more credit asks for the engine. If it has an
+its next turn of the weighted round robin, in both accounts. If it has an
 eligible group throughout, it starts a group within ``64 (NUM_CTX + 2)`` cycles of the
 cycle in which the write takes effect (1,152 cycles in the full build, 384 in
 the reduced build). This covers the group in progress and one group of every
-other context. The bound assumes that the context's own ceiling does not
-hold it back, and slots that other contexts take from their commitments in
-that time come on top of it.
+other context.
+
+In the QR account the context goes ahead of every context that is not
+served from its commitment, and it keeps its unit of credit, until it has
+been granted a job. A job granted before the write and charged after it
+does not take that credit away. Once the context has a QR job it can start,
+it is granted one within 16 cycles after the job then running in the
+engine has finished. Contexts whose ``RATE`` changed at about the same time
+go first among themselves by credit.
+
+Both bounds assume that the context's own ceiling does not hold it back.
+Slots and QR jobs that other contexts take from their commitments in that
+time come on top of them.
 
 Egress space
 ~~~~~~~~~~~~

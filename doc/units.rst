@@ -1340,6 +1340,18 @@ one unit (1 slot, 1 QR cycle) in the next cycle if it is lower, so a context
 whose commitment is removed takes its next credit turn instead of climbing
 back from the floor over many refills.
 
+In the QR account the change also sets a turn flag for the context. The
+flag sits above the deficit in the credit order and keeps the deficit at one
+unit or more, also after a charge, until the context is granted a job outside
+the committed tier. A flush clears it. The lift alone would not be enough
+there. Served by the largest deficit, a context at one QR cycle of credit
+waits for every context holding more to spend down, and a job granted
+before the change is charged when it finishes and takes the lifted deficit
+negative again. Every ``RATE`` change gives one such turn. ``test-sched``
+clears the 25% commitment of a weight-1 context among 15 contexts of weight
+16, with and without a job of its own running, and checks that its next QR
+grant comes within 16 cycles of the end of the engine's job.
+
 A pick chooses among the contexts that request, in this order.
 
 1. A context whose ceiling bucket holds less than one whole token is left
@@ -1349,9 +1361,10 @@ A pick chooses among the contexts that request, in this order.
    most whole tokens wins, and on a tie the first one after the context
    served last from this tier.
 3. Otherwise a context with a positive deficit is served. The slot account
-   takes them round robin. The QR account serves the one with the largest
-   deficit, and a tie goes to the first one after the context served last
-   outside the committed tier.
+   takes them round robin. The QR account serves a context with its turn
+   flag set first and then the one with the largest deficit, and a tie goes
+   to the first one after the context served last outside the committed
+   tier.
 4. If no requester has credit but a backlogged context that cannot go right
    now (its bank is not ready, or its egress space is short) still has some,
    a requester whose deficit is above minus one quantum may borrow. No refill

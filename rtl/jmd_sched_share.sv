@@ -5,7 +5,9 @@
 // credit first with MOST_CREDIT), then a borrow or a refill, never past a
 // ceiling.
 // i_change gives a context in debt one unit of credit, so a context whose
-// RATE was rewritten is served in its next turn of the credit tier.
+// RATE was rewritten is served in its next turn of the credit tier. With
+// MOST_CREDIT that context also goes first in the credit order, and keeps
+// its unit of credit, until it is served outside the committed tier.
 // With LATE_CHARGE a use is charged some time after its grant, so a bucket
 // must also hold the largest charge of every grant still unpaid, and no
 // charge is ever clipped at the bucket floor.
@@ -63,8 +65,9 @@ module jmd_sched_share
   localparam logic signed [DEF_W-1:0] DEF_LIFT = DEF_W'(1);
 
   // Both orders share one compare tree function, so the keys are padded to
-  // the wider of the two
-  localparam int ORDER_W = (KEY_W > DEF_W) ? KEY_W : DEF_W;
+  // the wider of the two. The most-credit key carries the turn flag on top.
+  localparam int CREDIT_KEY_W = DEF_W + int'(MOST_CREDIT);
+  localparam int ORDER_W = (KEY_W > CREDIT_KEY_W) ? KEY_W : CREDIT_KEY_W;
 
   // Unpaid grants. A bucket at one token can pay one more grant at the
   // largest charge without reaching the floor, and the cap of two units
@@ -89,6 +92,7 @@ module jmd_sched_share
   logic        [   CTX_W-1:0] commit_ptr_r;
   logic        [ ORDER_W-1:0] owed         [NUM_CTX];
   logic        [   CTX_W-1:0] credit_ptr_r;
+  logic        [ NUM_CTX-1:0] turn_r;
   logic        [ ORDER_W-1:0] credit_key   [NUM_CTX];
 
   logic        [WEIGHT_W-1:0] weight       [NUM_CTX];
@@ -245,14 +249,34 @@ module jmd_sched_share
     end
   end
 
-  // Credit order: deficit, then whether the context comes after the one
-  // served last. The credit flag is a cycle older than the deficit, so a
-  // deficit that has just gone negative must count as none.
+  // Turn owed after a RATE change, in the most-credit order only. A late
+  // charge of a job granted before the change would otherwise take the
+  // lifted deficit negative again, and a context lifted to one unit would
+  // wait for every context holding more to spend down.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !MOST_CREDIT) begin
+      turn_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (i_flush[c]) begin
+          turn_r[c] <= 1'b0;
+        end else if (i_change[c]) begin
+          turn_r[c] <= 1'b1;
+        end else if (i_grant && i_grant_ctx == CTX_W'(c) && i_grant_tier != TIER_COMMIT) begin
+          turn_r[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Credit order: turn owed, deficit, then whether the context comes after
+  // the one served last. The credit flag is a cycle older than the deficit,
+  // so a deficit that has just gone negative must count as none.
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
       logic [DEF_W-2:0] credit;
       credit = deficit_r[c][DEF_W-1] ? '0 : deficit_r[c][DEF_W-2:0];
-      credit_key[c] = ORDER_W'({credit, CTX_W'(c) > credit_ptr_r});
+      credit_key[c] = ORDER_W'({turn_r[c], credit, CTX_W'(c) > credit_ptr_r});
     end
   end
 
@@ -315,7 +339,7 @@ module jmd_sched_share
         if (deficit_sum < DEF_FLOOR) begin
           deficit_sum = DEF_FLOOR;
         end
-        if (i_change[c] && deficit_sum < DEF_LIFT) begin
+        if ((i_change[c] || turn_r[c]) && deficit_sum < DEF_LIFT) begin
           deficit_sum = DEF_LIFT;
         end
 
@@ -433,6 +457,9 @@ module jmd_sched_share
     a_change_lifts_deficit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         lifted_r[c] |-> deficit_r[c] >= DEF_LIFT);
+
+    a_turn_keeps_credit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) turn_r[c] |-> deficit_r[c] >= DEF_LIFT);
 
     a_bucket_in_range :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

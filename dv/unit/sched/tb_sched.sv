@@ -1810,6 +1810,117 @@ module tb_sched;
     end_test("rate removed");
   endtask
 
+  // A context that can start a QR job now, from the DUT's inputs
+  function automatic bit qr_startable(int c);
+    bank_state_e state;
+    state = bank_info[c][job[c].bank].state;
+    return ctx_state[c] == CTX_RUNNING && job_valid[c]
+        && (state == BANK_FREE || state == BANK_DRAINING);
+  endfunction
+
+  // The QR side of a RATE change. Context 0 at weight 1 lives on a 25%
+  // commitment among 15 contexts of weight 16, all with one-vector blocks
+  // and jobs of 900 to 1000 cycles, until its QR deficit is deep in debt.
+  // Then its RATE is cleared, with no job of its own in the engine or with
+  // one running. Once it can start a job, its next grant must come within
+  // 16 cycles of the end of the job then running in the engine. It is
+  // committed again for the next round.
+  task automatic test_qr_rate_lift(bit in_flight, output int worst_wait, output int worst_late);
+    localparam int LATE_MAX = 16;
+    begin_test($sformatf(
+               "QR grant after a RATE change, %0s",
+               in_flight ? "with a job of its own running" : "with no job of its own in the engine"
+               ));
+    setup_defaults();
+    check_missed = 1'b0;
+    cfg_qr_min = 900;
+    cfg_qr_max = 1000;
+    cfg_fetch_min = 40;
+    cfg_fetch_max = 80;
+    cfg_fetch_at_start = 1'b1;
+    cfg_drain_min = 10;
+    cfg_drain_max = 30;
+    for (int c = 0; c < N; c++) begin
+      define_blocks(c, MAX_BLOCKS, 2, 1, 1'b0);
+      for (int n = 0; n < MAX_BLOCKS; n++) begin
+        blk_mode[c][n] = make_mode(NT_MAX, MOD_QPSK, K_4);
+      end
+      weight[c] = (c == 0) ? 5'd1 : 5'(WEIGHT_MAX);
+    end
+    rate[0] = 8'd64;
+    global_reset();
+    for (int c = 0; c < N; c++) begin
+      enable(c);
+    end
+    worst_wait = 0;
+    worst_late = 0;
+    for (int round = 0; round < 4; round++) begin
+      int waited;
+      int elapsed;
+      int taken;
+      bit ready_seen;
+      int running_ctx;
+      int running_blk;
+      longint free_at;
+      int late;
+      run_cycles(2 * WINDOW_CYCLES + int'(rand_below(4096)));
+      while (in_flight ? !(qr_queue.size() > 0 && qr_queue[0].ctx == 0 && qr_queue[0].started >= 0)
+             : (qr_holds(0) || !qr_startable(0))) begin
+        @(negedge clk);
+      end
+      rate[0] = 8'd0;
+      taken = grants[0];
+      waited = 0;
+      elapsed = 0;
+      ready_seen = 1'b0;
+      running_ctx = -1;
+      running_blk = -1;
+      free_at = -1;
+      @(negedge clk);
+      while (grants[0] == taken && elapsed < 300000) begin
+        // The job running when context 0 can first start one, and the
+        // cycle it leaves the engine
+        if (qr_startable(0)) begin
+          waited++;
+          if (!ready_seen) begin
+            ready_seen = 1'b1;
+            if (qr_queue.size() > 0 && qr_queue[0].started >= 0) begin
+              running_ctx = qr_queue[0].ctx;
+              running_blk = qr_queue[0].blk;
+            end else begin
+              free_at = cycle;
+            end
+          end
+        end
+        if (ready_seen && free_at < 0 && (qr_queue.size() == 0 || qr_queue[0].ctx != running_ctx
+            || qr_queue[0].blk != running_blk)) begin
+          free_at = cycle;
+        end
+        elapsed++;
+        @(negedge clk);
+      end
+      late = free_at < 0 ? elapsed : int'(cycle - free_at);
+      $display(
+          "   round %0d: next QR grant after %0d cycles, %0d of them with a job it could start, %0d after the engine's job ended",
+          round, elapsed, waited, late);
+      if (waited > worst_wait) begin
+        worst_wait = waited;
+      end
+      if (late > worst_late) begin
+        worst_late = late;
+      end
+      if (grants[0] == taken || late > LATE_MAX) begin
+        error($sformatf(
+              "context 0 granted %0d cycles after the engine's job ended (%0d after its RATE was cleared)",
+              late,
+              elapsed
+              ));
+      end
+      rate[0] = 8'd64;
+    end
+    end_test("qr_rate_lift");
+  endtask
+
   // A ceiling of 12.5% on a context that would otherwise win most slots
   task automatic test_ceiling();
     int count;
@@ -2568,6 +2679,8 @@ module tb_sched;
   real qr_row_excess[QR_ROW_CASES];
   real commit_all_short;
   int rate_removed_wait;
+  int qr_lift_wait[2];
+  int qr_lift_late[2];
   real withheld_min[2][2];
   int withheld_count[2][2];
   string only;
@@ -2587,6 +2700,9 @@ module tb_sched;
         test_commit_all(commit_all_short);
       end else if (only == "rate_removed") begin
         test_rate_removed(rate_removed_wait);
+      end else if (only == "qr_rate_lift") begin
+        test_qr_rate_lift(1'b0, qr_lift_wait[0], qr_lift_late[0]);
+        test_qr_rate_lift(1'b1, qr_lift_wait[1], qr_lift_late[1]);
       end else if (only == "qr_weight") begin
         for (int k = 0; k < QR_WEIGHT_CASES; k++) begin
           test_qr_weight(qr_weight_ctx[k], qr_weight_ceil[k], qr_weight_share[k]);
@@ -2636,6 +2752,8 @@ module tb_sched;
     test_commit(3, commit_min[1], commit_share[1]);
     test_commit_all(commit_all_short);
     test_rate_removed(rate_removed_wait);
+    test_qr_rate_lift(1'b0, qr_lift_wait[0], qr_lift_late[0]);
+    test_qr_rate_lift(1'b1, qr_lift_wait[1], qr_lift_late[1]);
     test_ceiling();
     test_qr_share(qr_pp);
     test_qr_commit(qr_commit_min, qr_commit_share);
@@ -2674,6 +2792,9 @@ module tb_sched;
         100.0 * (commit_all_short < 0.0 ? -commit_all_short : commit_all_short),
         commit_all_short < 0.0 ? "below" : "above");
     $display("first group after a RATE change: %0d cycles at worst", rate_removed_wait);
+    $display(
+        "first QR grant after a RATE change: %0d and %0d cycles at worst with no job of its own in the engine and with one running, %0d and %0d after the engine's job ended",
+        qr_lift_wait[0], qr_lift_wait[1], qr_lift_late[0], qr_lift_late[1]);
     $display("QR engine worst deviation over the run: %4.2f percentage points", qr_pp);
     $display(
         "committed QR time against one-vector blocks: %5.2f%% overall, %5.2f%% in the worst window",

@@ -190,13 +190,15 @@ egress words, in bursts or at a rate that walks, the worst window in which a
 committed context was eligible throughout is 25.02% (three contexts
 committed, seeds 1 to 3), except for the case below (`test-sched-shortfall`).
 A context of weight 16 whose next QR job is ready only about one job after
-its grant gets 47.2% to 50.0% of the QR jobs against 3 or 15 contexts of
-weight 1, and its share of the engine time comes within 0.4 points of a QR
+its grant gets 47.7% to 50.0% of the QR jobs against 3 or 15 contexts of
+weight 1, and its share of the engine time comes within 0.3 points of a QR
 ceiling of 24, 76 or 87/256 (seeds 1 to 3). With QR jobs of 900 to 1,000
 cycles, a context with a QR ceiling of 24 or 76, alone or beside three
 others, stays within the ceiling row in every span of the run, at most
-2,865 cycles above `C`/256 against the 3,047 to 3,048 allowed (seeds 1 to
-3).
+2,866 cycles above `C`/256 against the 3,047 to 3,048 allowed. When the 25%
+commitment of a weight-1 context among 15 contexts of weight 16 is cleared,
+its next QR grant comes 2 cycles after the job running in the engine ends,
+at most 980 cycles after the write (seeds 1 to 3).
 
 The synthesis, layout, timing between parts and gate-level runs are
 described in Implementation (`doc/implementation.rst`), with their tables by
