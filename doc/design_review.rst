@@ -626,3 +626,47 @@ Findings
        to 3. No vector issues when the a priori block has already ended
        with the wrong length, and exactly 32 when it ends wrong after two
        groups.
+   * - 47
+     - Context 0 alone on the QR engine at ``WEIGHT`` 1 with a QR ceiling of
+       24, one-vector blocks, jobs of 900 to 1,000 cycles and its next
+       channel block fetched 40 to 80 cycles after a job starts. The engine
+       has a one-deep job slot, so while a job ran its next one was granted
+       into the slot on the uncharged bucket. Both charges arrived later,
+       and the second was mostly clipped at the bucket floor of -1,024
+       cycles. Over 12 windows of 16,384 cycles the context used 16.29% of
+       the engine against a ceiling of 9.38%. The committed
+       bucket lost charges in the same way when its tier granted a second
+       job.
+     - serious
+     - The QR account counts each context's jobs granted and not yet
+       charged. The ceiling check, and the committed check of the committed
+       tier, ask for one token plus 1,023 cycles for each of them, so no
+       charge is clipped. A flush clears the count.
+     - ``test-sched`` checks every span of a run against the ceiling row
+       for one context alone at ceilings of 24 and 76 and beside three
+       others at 24, and passes at seeds 1 to 3 with at most 2,865 cycles
+       above ``C/256`` against 3,047 allowed. At seed 1 the RTL before the
+       fix used 32,029 engine cycles against the 21,479 the row allows
+       alone at 24, 72,116 against 61,416 at 76, and 26,902 against 21,480
+       beside three others.
+   * - 48
+     - Context 0 at ``WEIGHT`` 1 lives on a 25% commitment beside 15
+       contexts of weight 16, all with one-vector blocks and QR jobs of 900
+       to 1,000 cycles, and its ``RATE`` is cleared. The lift to one QR
+       cycle of credit put it last in the QR credit order, which serves the
+       largest deficit, so it waited for the heavy contexts to spend their
+       quanta. When one of its own jobs was running at the write, that job's
+       charge took the lifted deficit negative again. The interface promised
+       a turn in the next round of the weighted round robin.
+     - serious
+     - A ``RATE`` change sets a turn flag in the QR account. The flag sits
+       above the deficit in the credit order and keeps the deficit at one
+       QR cycle or more until the context is granted a job outside the
+       committed tier. A flush clears it.
+     - ``test-sched`` clears the commitment four times with no job of the
+       context in the engine and four times with one running, and checks
+       that the next grant comes within 16 cycles of the end of the engine's
+       job once the context can start one. It passes at seeds 1 to 3, every
+       grant 2 cycles after that end. Run alone at seed 1, the RTL before the
+       fix gave no grant within 300,000 cycles in five of the eight rounds
+       and the first grant after 155,471 to 223,146 cycles in the others.

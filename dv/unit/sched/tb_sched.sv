@@ -265,6 +265,7 @@ module tb_sched;
   int grants[N];
   int faults[N];
   longint qr_cycles[N];
+  int qr_job_max[N];
   int frame_log[$];
   int qr_log[$];
   int frame_single[$];
@@ -387,6 +388,7 @@ module tb_sched;
       pops[c] = 0;
       apr_faults[c] = 0;
       qr_cycles[c] = 0;
+      qr_job_max[c] = 0;
       egr_withheld[c] = 1'b0;
       drain_rate[c] = 4;
       drain_credit[c] = 0;
@@ -994,6 +996,9 @@ module tb_sched;
           qr_done_next = 1'b1;
           qr_done_ctx_next = c;
           qr_done_cycles_next = int'(cycle) - qr_queue[0].started + 1;
+          if (qr_done_cycles_next > qr_job_max[c]) begin
+            qr_job_max[c] = qr_done_cycles_next;
+          end
           if (qr_done_cycles_next > 1023) begin
             qr_done_cycles_next = 1023;
           end
@@ -1805,6 +1810,117 @@ module tb_sched;
     end_test("rate removed");
   endtask
 
+  // A context that can start a QR job now, from the DUT's inputs
+  function automatic bit qr_startable(int c);
+    bank_state_e state;
+    state = bank_info[c][job[c].bank].state;
+    return ctx_state[c] == CTX_RUNNING && job_valid[c]
+        && (state == BANK_FREE || state == BANK_DRAINING);
+  endfunction
+
+  // The QR side of a RATE change. Context 0 at weight 1 lives on a 25%
+  // commitment among 15 contexts of weight 16, all with one-vector blocks
+  // and jobs of 900 to 1000 cycles, until its QR deficit is deep in debt.
+  // Then its RATE is cleared, with no job of its own in the engine or with
+  // one running. Once it can start a job, its next grant must come within
+  // 16 cycles of the end of the job then running in the engine. It is
+  // committed again for the next round.
+  task automatic test_qr_rate_lift(bit in_flight, output int worst_wait, output int worst_late);
+    localparam int LATE_MAX = 16;
+    begin_test($sformatf(
+               "QR grant after a RATE change, %0s",
+               in_flight ? "with a job of its own running" : "with no job of its own in the engine"
+               ));
+    setup_defaults();
+    check_missed = 1'b0;
+    cfg_qr_min = 900;
+    cfg_qr_max = 1000;
+    cfg_fetch_min = 40;
+    cfg_fetch_max = 80;
+    cfg_fetch_at_start = 1'b1;
+    cfg_drain_min = 10;
+    cfg_drain_max = 30;
+    for (int c = 0; c < N; c++) begin
+      define_blocks(c, MAX_BLOCKS, 2, 1, 1'b0);
+      for (int n = 0; n < MAX_BLOCKS; n++) begin
+        blk_mode[c][n] = make_mode(NT_MAX, MOD_QPSK, K_4);
+      end
+      weight[c] = (c == 0) ? 5'd1 : 5'(WEIGHT_MAX);
+    end
+    rate[0] = 8'd64;
+    global_reset();
+    for (int c = 0; c < N; c++) begin
+      enable(c);
+    end
+    worst_wait = 0;
+    worst_late = 0;
+    for (int round = 0; round < 4; round++) begin
+      int waited;
+      int elapsed;
+      int taken;
+      bit ready_seen;
+      int running_ctx;
+      int running_blk;
+      longint free_at;
+      int late;
+      run_cycles(2 * WINDOW_CYCLES + int'(rand_below(4096)));
+      while (in_flight ? !(qr_queue.size() > 0 && qr_queue[0].ctx == 0 && qr_queue[0].started >= 0)
+             : (qr_holds(0) || !qr_startable(0))) begin
+        @(negedge clk);
+      end
+      rate[0] = 8'd0;
+      taken = grants[0];
+      waited = 0;
+      elapsed = 0;
+      ready_seen = 1'b0;
+      running_ctx = -1;
+      running_blk = -1;
+      free_at = -1;
+      @(negedge clk);
+      while (grants[0] == taken && elapsed < 300000) begin
+        // The job running when context 0 can first start one, and the
+        // cycle it leaves the engine
+        if (qr_startable(0)) begin
+          waited++;
+          if (!ready_seen) begin
+            ready_seen = 1'b1;
+            if (qr_queue.size() > 0 && qr_queue[0].started >= 0) begin
+              running_ctx = qr_queue[0].ctx;
+              running_blk = qr_queue[0].blk;
+            end else begin
+              free_at = cycle;
+            end
+          end
+        end
+        if (ready_seen && free_at < 0 && (qr_queue.size() == 0 || qr_queue[0].ctx != running_ctx
+            || qr_queue[0].blk != running_blk)) begin
+          free_at = cycle;
+        end
+        elapsed++;
+        @(negedge clk);
+      end
+      late = free_at < 0 ? elapsed : int'(cycle - free_at);
+      $display(
+          "   round %0d: next QR grant after %0d cycles, %0d of them with a job it could start, %0d after the engine's job ended",
+          round, elapsed, waited, late);
+      if (waited > worst_wait) begin
+        worst_wait = waited;
+      end
+      if (late > worst_late) begin
+        worst_late = late;
+      end
+      if (grants[0] == taken || late > LATE_MAX) begin
+        error($sformatf(
+              "context 0 granted %0d cycles after the engine's job ended (%0d after its RATE was cleared)",
+              late,
+              elapsed
+              ));
+      end
+      rate[0] = 8'd64;
+    end
+    end_test("qr_rate_lift");
+  endtask
+
   // A ceiling of 12.5% on a context that would otherwise win most slots
   task automatic test_ceiling();
     int count;
@@ -2158,6 +2274,81 @@ module tb_sched;
     end_test("qr_weight");
   endtask
 
+  // QR ceiling row with jobs near the longest a charge can report: context 0
+  // alone at weight 1, or at weight 16 beside three contexts of weight 1,
+  // one-vector blocks and the next job fetched soon after the last one has
+  // started. Over every span of the run, context 0 must stay within C/256 of
+  // the engine cycles plus the full bucket of 2,048 cycles and one job.
+  task automatic test_qr_ceiling_row(int contexts, int ceiling, output real worst_excess);
+    longint own;
+    longint low;
+    longint excess;
+    longint allowed;
+    int length;
+    real time_share;
+    begin_test($sformatf(
+               "QR ceiling %0d/256 on context 0 with %0d other contexts and jobs of 900 to 1000 cycles",
+               ceiling,
+               contexts - 1
+               ));
+    setup_defaults();
+    cfg_qr_min = 900;
+    cfg_qr_max = 1000;
+    cfg_fetch_min = 40;
+    cfg_fetch_max = 80;
+    cfg_fetch_at_start = 1'b1;
+    cfg_drain_min = 10;
+    cfg_drain_max = 30;
+    for (int c = 0; c < contexts; c++) begin
+      define_blocks(c, MAX_BLOCKS, 2, 1, 1'b0);
+      for (int n = 0; n < MAX_BLOCKS; n++) begin
+        blk_mode[c][n] = make_mode(NT_MAX, MOD_QPSK, K_4);
+      end
+    end
+    weight[0] = contexts > 1 ? 5'd16 : 5'd1;
+    ceil_share[0] = 8'(ceiling);
+    global_reset();
+    for (int c = 0; c < contexts; c++) begin
+      enable(c);
+    end
+    run_cycles(12 * WINDOW_CYCLES);
+
+    // Largest excess over C/256 of any span, in 1/256 cycle
+    own = 0;
+    low = 0;
+    excess = 0;
+    for (int t = 0; t < qr_log.size(); t++) begin
+      own += longint'(qr_log[t] == 0);
+      if (256 * own - longint'(ceiling) * longint'(t + 1) - low > excess) begin
+        excess = 256 * own - longint'(ceiling) * longint'(t + 1) - low;
+      end
+      if (256 * own - longint'(ceiling) * longint'(t + 1) < low) begin
+        low = 256 * own - longint'(ceiling) * longint'(t + 1);
+      end
+    end
+    length = qr_job_max[0];
+    allowed = 256 * (2048 + longint'(length));
+    worst_excess = real'(excess) / 256.0;
+    time_share = real'(own) / real'(qr_log.size());
+    $display("   context 0 %0d of %0d engine cycles (%5.2f%%), row allows %0d over the run",
+             own, qr_log.size(), 100.0 * time_share,
+             (longint'(ceiling) * longint'(qr_log.size()) + allowed) / 256);
+    $display("   worst span %0.1f cycles above C/256, allowed 2,048 and a job of %0d", worst_excess,
+             length);
+    if (excess > allowed) begin
+      error($sformatf(
+            "context 0 exceeded its QR ceiling by %0.1f cycles in a span", worst_excess));
+    end
+    if (time_share < real'(ceiling) / 256.0 - 0.02) begin
+      error($sformatf(
+            "context 0 took %5.2f%% of the engine under a ceiling of %5.2f%%",
+            100.0 * time_share,
+            100.0 * real'(ceiling) / 256.0
+            ));
+    end
+    end_test("qr_ceiling_row");
+  endtask
+
   // Context 0 committed to 25% with 16-vector blocks, whose QR jobs could
   // take far more than a quarter of the engine, against three contexts of
   // weight 16 with one-vector blocks (a QR job per vector)
@@ -2482,8 +2673,14 @@ module tb_sched;
   int qr_weight_ctx[QR_WEIGHT_CASES] = '{4, N, N, N, N};
   int qr_weight_ceil[QR_WEIGHT_CASES] = '{0, 0, 24, 76, 87};
   real qr_weight_share[QR_WEIGHT_CASES];
+  localparam int QR_ROW_CASES = 3;
+  int qr_row_ctx[QR_ROW_CASES] = '{1, 1, 4};
+  int qr_row_ceil[QR_ROW_CASES] = '{24, 76, 24};
+  real qr_row_excess[QR_ROW_CASES];
   real commit_all_short;
   int rate_removed_wait;
+  int qr_lift_wait[2];
+  int qr_lift_late[2];
   real withheld_min[2][2];
   int withheld_count[2][2];
   string only;
@@ -2503,9 +2700,16 @@ module tb_sched;
         test_commit_all(commit_all_short);
       end else if (only == "rate_removed") begin
         test_rate_removed(rate_removed_wait);
+      end else if (only == "qr_rate_lift") begin
+        test_qr_rate_lift(1'b0, qr_lift_wait[0], qr_lift_late[0]);
+        test_qr_rate_lift(1'b1, qr_lift_wait[1], qr_lift_late[1]);
       end else if (only == "qr_weight") begin
         for (int k = 0; k < QR_WEIGHT_CASES; k++) begin
           test_qr_weight(qr_weight_ctx[k], qr_weight_ceil[k], qr_weight_share[k]);
+        end
+      end else if (only == "qr_ceiling") begin
+        for (int k = 0; k < QR_ROW_CASES; k++) begin
+          test_qr_ceiling_row(qr_row_ctx[k], qr_row_ceil[k], qr_row_excess[k]);
         end
       end else if (only == "egress") begin
         test_egress();
@@ -2548,11 +2752,16 @@ module tb_sched;
     test_commit(3, commit_min[1], commit_share[1]);
     test_commit_all(commit_all_short);
     test_rate_removed(rate_removed_wait);
+    test_qr_rate_lift(1'b0, qr_lift_wait[0], qr_lift_late[0]);
+    test_qr_rate_lift(1'b1, qr_lift_wait[1], qr_lift_late[1]);
     test_ceiling();
     test_qr_share(qr_pp);
     test_qr_commit(qr_commit_min, qr_commit_share);
     for (int k = 0; k < QR_WEIGHT_CASES; k++) begin
       test_qr_weight(qr_weight_ctx[k], qr_weight_ceil[k], qr_weight_share[k]);
+    end
+    for (int k = 0; k < QR_ROW_CASES; k++) begin
+      test_qr_ceiling_row(qr_row_ctx[k], qr_row_ceil[k], qr_row_excess[k]);
     end
     for (int kind = 1; kind <= 2; kind++) begin
       test_commit_withheld(kind, 1, 32, withheld_min[kind-1][0], withheld_count[kind-1][0]);
@@ -2583,6 +2792,9 @@ module tb_sched;
         100.0 * (commit_all_short < 0.0 ? -commit_all_short : commit_all_short),
         commit_all_short < 0.0 ? "below" : "above");
     $display("first group after a RATE change: %0d cycles at worst", rate_removed_wait);
+    $display(
+        "first QR grant after a RATE change: %0d and %0d cycles at worst with no job of its own in the engine and with one running, %0d and %0d after the engine's job ended",
+        qr_lift_wait[0], qr_lift_wait[1], qr_lift_late[0], qr_lift_late[1]);
     $display("QR engine worst deviation over the run: %4.2f percentage points", qr_pp);
     $display(
         "committed QR time against one-vector blocks: %5.2f%% overall, %5.2f%% in the worst window",
@@ -2590,6 +2802,11 @@ module tb_sched;
     for (int k = 0; k < QR_WEIGHT_CASES; k++) begin
       $display("weight 16 against %0d contexts of weight 1, QR ceiling %0d: %5.2f%% of the jobs",
                qr_weight_ctx[k] - 1, qr_weight_ceil[k], 100.0 * qr_weight_share[k]);
+    end
+    for (int k = 0; k < QR_ROW_CASES; k++) begin
+      $display(
+          "QR ceiling %0d with %0d other contexts: worst span %0.1f cycles above the ceiling share",
+          qr_row_ceil[k], qr_row_ctx[k] - 1, qr_row_excess[k]);
     end
     if (errors != 0) begin
       $fatal(1, "FAIL: %0d errors", errors);
