@@ -448,7 +448,8 @@ parts table above.
 
 Layouts of this tree, with the a priori input, have started with the level
 stage parts, whose ports the wider vector tag changed, and with
-``jmd_apri`` and ``jmd_jobq``. The level stage parts come from 153827f and
+``jmd_apri``, ``jmd_jobq``, ``jmd_csr`` and ``jmd_ctx``. The level stage
+parts come from 153827f and
 the others from 54dbd9e, whose RTL of these parts is this tree's, and every
 one passes.
 ``jmd_apri`` took 1 h 45 min and peaked at 13.9 GB in detailed routing. Its
@@ -477,6 +478,10 @@ layout of this tree yet.
 | ``jmd_apri``                | 31,887 | 41.0%       | +1048.9 / +40.9 ps | +1764.4 / +1.5 ps  | 0   | 0        | 54dbd9e | ``pnr-jmd_apri``              |
 +-----------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-------------------------------+
 | ``jmd_jobq``                | 14,676 | 42.5%       | +1238.0 / +37.9 ps | +1824.3 / +17.0 ps | 0   | 0        | 54dbd9e | ``pnr-jmd_jobq``              |
++-----------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-------------------------------+
+| ``jmd_csr``                 | 10,308 | 44.7%       | +1186.6 / +46.8 ps | +1882.7 / +36.3 ps | 0   | 0        | 54dbd9e | ``pnr-jmd_csr``               |
++-----------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-------------------------------+
+| ``jmd_ctx``                 | 7,505  | 42.4%       | +1490.4 / +39.9 ps | +1987.1 / +32.6 ps | 0   | 0        | 54dbd9e | ``pnr-jmd_ctx``               |
 +-----------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-------------------------------+
 
 Earlier layouts (14 parts, all passing, worst WC setup +386.6 ps) used the

@@ -240,7 +240,7 @@ feature, with its reason.
   parts), `jmd_sched`, `jmd_jobq`, `jmd_csr`, `jmd_ctx`, and the vector tag
   and mode read by `jmd_ingress`, `jmd_bmrg`, `jmd_lvl_cancel`,
   `jmd_chst_control`, `jmd_rot_operand` and `jmd_sqrd_job`. Of these parts
-  only `jmd_apri`, `jmd_jobq` and the level stage parts are laid out on this tree so far
+  only `jmd_apri`, `jmd_jobq`, `jmd_csr`, `jmd_ctx` and the level stage parts are laid out on this tree so far
   (see Layout in Implementation), and `jmd_lvl_cancel` at stages 0 and 1 and `jmd_bmrg` at
   stages 0 to 6 are not. The gate-level runs (`gate-reset`,
   `gate-reset-top`, `gate-smoke`) have not run on this tree.
