@@ -644,7 +644,7 @@ Findings
        charge is clipped. A flush clears the count.
      - ``test-sched`` checks every span of a run against the ceiling row
        for one context alone at ceilings of 24 and 76 and beside three
-       others at 24, and passes at seeds 1 to 3 with at most 2,865 cycles
+       others at 24, and passes at seeds 1 to 3 with at most 2,859 cycles
        above ``C/256`` against 3,047 allowed. At seed 1 the RTL before the
        fix used 32,029 engine cycles against the 21,479 the row allows
        alone at 24, 72,116 against 61,416 at 76, and 26,902 against 21,480
@@ -670,3 +670,23 @@ Findings
        grant 2 cycles after that end. Run alone at seed 1, the RTL before the
        fix gave no grant within 300,000 cycles in five of the eight rounds
        and the first grant after 155,471 to 223,146 cycles in the others.
+   * - 49
+     - A context of ``WEIGHT`` 16 beside three of weight 1, all backlogged,
+       whose source sends at most 17 vectors ahead of its issue, so that its
+       next group closes a few cycles after its last one ends. In that
+       frame it had no closed group at the ingress head and did not count as
+       backlogged, so the pick refilled every deficit instead of letting the
+       others borrow. The light contexts got fresh quanta each time, and the
+       heavy context got 25.00% of the slots, as much as each of them.
+     - minor
+     - ``jmd_sched`` also counts a RUNNING or DRAINING context as backlogged
+       in the slot account while its block is open, from its own block
+       position. The others borrow in the gap and the heavy context keeps
+       its credit. The frame of the gap still goes to another context.
+     - ``make measure-slot-gap`` (a probe outside ``make test``) gives the
+       heavy context 46.88% to 51.93% with 17 or 18 vectors ahead in both
+       builds, against 25.00% to 27.73% before, at seeds 1 to 3.
+       ``test-sched`` runs the case in its own model of the source and
+       checks that the heavy context gets more slots than each light one,
+       which the RTL before the fix failed with 25.00% for all four. It
+       passes at seeds 1 to 3 with 47.07% at 17 and 18 vectors ahead.

@@ -753,7 +753,9 @@ The scheduler gives each vector slot (one vector, four cycles) to a context
 with a buffered group whose channel is ready and whose egress space can be
 reserved. Contexts below their committed share are served first. The rest is
 shared by weighted deficit round robin in proportion to ``WEIGHT``. A context
-above its ceiling share is not served. The QR engine is shared by the same
+inside a block keeps its turn while its next group is still arriving, but
+the slots in between go to other contexts. A context above its ceiling
+share is not served. The QR engine is shared by the same
 rules in its own account, charged with the QR cycles each job takes. A
 context's next QR job is ready only after the engine has read the channel
 block of its last one, so while other contexts wait for the engine a context

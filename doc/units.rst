@@ -1425,8 +1425,9 @@ at its floor when the context lives on its weighted share, which is what
 bounds its debt.
 
 A context is backlogged in the slot account while it is RUNNING or DRAINING
-with a group at the ingress head, and in the QR account while it is RUNNING
-with ``i_job_valid`` set. Borrowing matters most for the QR engine. A context
+with a group at the ingress head or inside a block (the last group it took
+did not end its block), and in the QR account while it is RUNNING with
+``i_job_valid`` set. Borrowing matters most for the QR engine. A context
 can only ask for a job when one of its two banks is free, so a heavy context
 regularly misses a grant, and a refill then would hand every other context a
 new quantum while it waits.
@@ -1454,12 +1455,26 @@ The slot account keeps round robin. There a group can follow its own
 context's last one in the next frame, and a context lifted to one slot of
 credit by a ``RATE`` write must start a group within one turn of the others.
 Served by the largest deficit first, it would wait for every heavier context
-to spend down. The slot account also has no gap like the one after a QR
-grant. The context that took a group at phase 0 counts as backlogged through
-its speculative pick, and a group that waits for its bank, its egress space
-or its a priori LLRs counts as well. A context without a closed group at the
-ingress head has no work, and losing its turn then is what deficit round
-robin intends.
+to spend down. The context that took a group at phase 0 counts as
+backlogged through its speculative pick, and a group that waits for its
+bank, its egress space or its a priori LLRs counts as well.
+
+The slot account has a gap of its own, inside a block. When a context's
+source sends only a little ahead of the issue, its next group can close a
+few cycles after its last one ends. Without a closed group at the ingress
+head, the pick in that frame would refill every deficit, the light contexts
+would get fresh quanta each time, and a context of weight 16 beside three of
+weight 1 would get a quarter of the slots, the same as each of them. We
+therefore count a RUNNING or DRAINING context as backlogged while its block
+is open, which ``jmd_sched`` reads from its own block position (``pos_r``
+not 0). The others then borrow in the gap instead, and the heavy context
+keeps its credit. The frame of the gap still goes to another context,
+because a frame is never left idle while a group is eligible, so such a
+context gets about every other group. ``test-sched`` runs the case with the
+source at most 17, 18 and 20 vectors and any number ahead, and checks that
+context 0 gets more slots than each context of weight 1. A context that has
+ended its block and has no closed group at the ingress head has no work,
+and losing its turn then is what deficit round robin intends.
 
 Group issue timing
 ~~~~~~~~~~~~~~~~~~

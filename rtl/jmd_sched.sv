@@ -114,6 +114,7 @@ module jmd_sched
   logic [NUM_CTX-1:0] apr_check;
   logic [NUM_CTX-1:0] apr_stop;
   logic [NUM_CTX-1:0] ctx_runs;
+  logic [NUM_CTX-1:0] block_open;
   logic apr_spec_ok;
   logic [EGR_GRP_W-1:0] words[NUM_CTX];
   logic [REM_W-1:0] rem_sat[NUM_CTX];
@@ -303,6 +304,7 @@ module jmd_sched
       rem_sat[c] = (rem > BLK_LEN_W'(GROUP_MAX + 1)) ? REM_W'(GROUP_MAX + 1) : REM_W'(rem);
       len_ok[c] = length_fits(i_grp_desc[c].len, i_grp_desc[c].blk_last, rem_sat[c]);
       ctx_runs[c] = state_runs(i_ctx_state[c]);
+      block_open[c] = pos_r[c] != '0;
       flagged[c] = info.mode.apri;
       head_last[c] = i_grp_desc[c].blk_last;
       current_bank[c] = seq_r[c][0];
@@ -360,7 +362,9 @@ module jmd_sched
       end
     end else if (phase_r == PHASE_ELIGIBLE) begin
       cand_r <= run_ok & bank_ok & head_known & fits & len_ok & apr_ok & ~i_ctx_flush;
-      backlog_r <= run_ok & (head_known | spec_onehot) & ~i_ctx_flush;
+      // A context inside a block is owed the rest of it, so it holds on to
+      // its credit while its next group is still arriving
+      backlog_r <= run_ok & (head_known | spec_onehot | block_open) & ~i_ctx_flush;
       len_bad_r <= run_ok & bank_ok & head_known & ~len_ok & ~i_ctx_flush;
       spec_ok_r <= spec_valid_r && run_ok[spec_ctx_r] && bank_ok[spec_ctx_r]
           && !i_ctx_flush[spec_ctx_r];

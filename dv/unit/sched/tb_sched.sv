@@ -143,6 +143,11 @@ module tb_sched;
   int blk_desc_len[N][MAX_BLOCKS];
   mode_t blk_mode[N][MAX_BLOCKS];
   bit ing_gate[N];
+  // A source that sends at most cfg_ahead vectors past the context's last
+  // issue (0 for no limit), one vector every two cycles, each arriving
+  // cfg_arrive_latency cycles after it is sent
+  int cfg_ahead[N];
+  int cfg_arrive_latency;
   int cfg_qr_min;
   int cfg_qr_max;
   int cfg_fetch_min;
@@ -185,6 +190,10 @@ module tb_sched;
   int apr_faults[N];
 
   // Ingress model
+  int src_sent_vectors[N];
+  int src_arrived[N];
+  longint src_arrivals[N][$];
+  int ing_taken[N];
   int ing_blk[N];
   int ing_off[N];
   int ing_hide[N];
@@ -352,7 +361,7 @@ module tb_sched;
       if (len > GROUP_MAX) begin
         len = GROUP_MAX;
       end
-      valid = 1'b1;
+      valid = cfg_ahead[c] == 0 || ing_taken[c] + len <= src_arrived[c];
       desc.len = GRP_LEN_W'(len);
       desc.blk_last = ing_off[c] + len == blk_ing_len[c][n];
     end
@@ -421,6 +430,10 @@ module tb_sched;
 
   // Context flush, as jmd_ctx sends it once the context is idle
   task automatic flush_context(int c);
+    src_sent_vectors[c] = 0;
+    src_arrived[c] = 0;
+    src_arrivals[c].delete();
+    ing_taken[c] = 0;
     ing_blk[c]   = 0;
     ing_off[c]   = 0;
     ing_hide[c]  = 0;
@@ -699,6 +712,7 @@ module tb_sched;
       rd_left[c] = int'(head.len);
       rd_grp_blk_last[c] = head.blk_last;
       ing_off[c] += int'(head.len);
+      ing_taken[c] += int'(head.len);
       if (head.blk_last) begin
         ing_blk[c]++;
         ing_off[c] = 0;
@@ -955,6 +969,18 @@ module tb_sched;
     for (int c = 0; c < N; c++) begin
       if (ing_hide[c] > 0) begin
         ing_hide[c]--;
+      end
+    end
+
+    // Sample source held to a number of vectors ahead of the issue
+    for (int c = 0; c < N; c++) begin
+      if (cfg_ahead[c] > 0 && cycle % 2 == 0 && src_sent_vectors[c] < issues[c] + cfg_ahead[c]) begin
+        src_sent_vectors[c]++;
+        src_arrivals[c].push_back(cycle + longint'(cfg_arrive_latency));
+      end
+      while (src_arrivals[c].size() > 0 && src_arrivals[c][0] <= cycle) begin
+        void'(src_arrivals[c].pop_front());
+        src_arrived[c]++;
       end
     end
 
@@ -1232,6 +1258,7 @@ module tb_sched;
       ceil_share[c] = 8'd0;
       cfg_withhold_gap_min[c] = 0;
       cfg_withhold_gap_max[c] = 0;
+      cfg_ahead[c] = 0;
       req_enable[c] = 1'b0;
       req_reset[c] = 1'b0;
       req_drain[c] = 1'b0;
@@ -1257,6 +1284,7 @@ module tb_sched;
     cfg_egr_latency = 400;
     cfg_withhold_kind = 0;
     cfg_hide_stale = 1'b1;
+    cfg_arrive_latency = 8;
     check_missed = 1'b1;
   endtask
 
@@ -1919,6 +1947,63 @@ module tb_sched;
       rate[0] = 8'd64;
     end
     end_test("qr_rate_lift");
+  endtask
+
+  // Context 0 at weight 16 beside three contexts of weight 1, all with
+  // 128-vector blocks, while its source sends at most a given number of
+  // vectors past its last issue. Near 17, its next group closes just after
+  // its last one ends, and no other context should take the share of its
+  // weight in that gap.
+  task automatic test_slot_gap(int ahead, output real heavy_share, output real light_share);
+    int from;
+    int count[4];
+    begin_test($sformatf(
+               "weight 16 against three of weight 1, at most %0d vectors sent ahead of its issue",
+               ahead
+               ));
+    setup_defaults();
+    for (int c = 0; c < 4; c++) begin
+      define_blocks(c, MAX_BLOCKS, 2, 128, 1'b0);
+      weight[c] = (c == 0) ? 5'd16 : 5'd1;
+    end
+    cfg_ahead[0] = ahead;
+    global_reset();
+    for (int c = 0; c < 4; c++) begin
+      enable(c);
+    end
+    run_cycles(WINDOW_CYCLES / 2);
+    from = frame_log.size();
+    run_cycles(2 * WINDOW_CYCLES);
+    for (int c = 0; c < 4; c++) begin
+      count[c] = 0;
+    end
+    for (int f = from; f < frame_log.size(); f++) begin
+      if (frame_log[f] >= 0 && frame_log[f] < 4) begin
+        count[frame_log[f]]++;
+      end
+    end
+    heavy_share = real'(count[0]) / real'(frame_log.size() - from);
+    light_share = 0.0;
+    for (int c = 1; c < 4; c++) begin
+      if (real'(count[c]) / real'(frame_log.size() - from) > light_share) begin
+        light_share = real'(count[c]) / real'(frame_log.size() - from);
+      end
+    end
+    $display("   slots: context 0 %5.2f%%, contexts 1 to 3 %5.2f%%, %5.2f%% and %5.2f%%, %0d idle",
+             100.0 * heavy_share, 100.0 * count[1] / (frame_log.size() - from),
+             100.0 * count[2] / (frame_log.size() - from),
+             100.0 * count[3] / (frame_log.size() - from),
+             bubbles_between(from, frame_log.size()));
+    // Work of its own is still on the way, so the heavier context must not
+    // fall to the share of a lighter one
+    if (heavy_share <= light_share) begin
+      error($sformatf(
+            "context 0 at weight 16 got %5.2f%% of the slots, a context of weight 1 %5.2f%%",
+            100.0 * heavy_share,
+            100.0 * light_share
+            ));
+    end
+    end_test("slot_gap");
   endtask
 
   // A ceiling of 12.5% on a context that would otherwise win most slots
@@ -2680,6 +2765,10 @@ module tb_sched;
   real commit_all_short;
   int rate_removed_wait;
   int qr_lift_wait[2];
+  localparam int SLOT_GAP_CASES = 4;
+  int slot_gap_ahead[SLOT_GAP_CASES] = '{0, 20, 18, 17};
+  real slot_gap_heavy[SLOT_GAP_CASES];
+  real slot_gap_light[SLOT_GAP_CASES];
   int qr_lift_late[2];
   real withheld_min[2][2];
   int withheld_count[2][2];
@@ -2710,6 +2799,10 @@ module tb_sched;
       end else if (only == "qr_ceiling") begin
         for (int k = 0; k < QR_ROW_CASES; k++) begin
           test_qr_ceiling_row(qr_row_ctx[k], qr_row_ceil[k], qr_row_excess[k]);
+        end
+      end else if (only == "slot_gap") begin
+        for (int k = 0; k < SLOT_GAP_CASES; k++) begin
+          test_slot_gap(slot_gap_ahead[k], slot_gap_heavy[k], slot_gap_light[k]);
         end
       end else if (only == "egress") begin
         test_egress();
@@ -2755,6 +2848,9 @@ module tb_sched;
     test_qr_rate_lift(1'b0, qr_lift_wait[0], qr_lift_late[0]);
     test_qr_rate_lift(1'b1, qr_lift_wait[1], qr_lift_late[1]);
     test_ceiling();
+    for (int k = 0; k < SLOT_GAP_CASES; k++) begin
+      test_slot_gap(slot_gap_ahead[k], slot_gap_heavy[k], slot_gap_light[k]);
+    end
     test_qr_share(qr_pp);
     test_qr_commit(qr_commit_min, qr_commit_share);
     for (int k = 0; k < QR_WEIGHT_CASES; k++) begin
@@ -2802,6 +2898,11 @@ module tb_sched;
     for (int k = 0; k < QR_WEIGHT_CASES; k++) begin
       $display("weight 16 against %0d contexts of weight 1, QR ceiling %0d: %5.2f%% of the jobs",
                qr_weight_ctx[k] - 1, qr_weight_ceil[k], 100.0 * qr_weight_share[k]);
+    end
+    for (int k = 0; k < SLOT_GAP_CASES; k++) begin
+      $display(
+          "weight 16 against three of weight 1, %0d vectors ahead (0 for any): %5.2f%% of the slots, at most %5.2f%% for weight 1",
+          slot_gap_ahead[k], 100.0 * slot_gap_heavy[k], 100.0 * slot_gap_light[k]);
     end
     for (int k = 0; k < QR_ROW_CASES; k++) begin
       $display(

@@ -190,15 +190,17 @@ egress words, in bursts or at a rate that walks, the worst window in which a
 committed context was eligible throughout is 25.02% (three contexts
 committed, seeds 1 to 3), except for the case below (`test-sched-shortfall`).
 A context of weight 16 whose next QR job is ready only about one job after
-its grant gets 47.7% to 50.0% of the QR jobs against 3 or 15 contexts of
-weight 1, and its share of the engine time comes within 0.3 points of a QR
+its grant gets 47.7% to 50.2% of the QR jobs against 3 or 15 contexts of
+weight 1, and its share of the engine time comes within 0.5 points of a QR
 ceiling of 24, 76 or 87/256 (seeds 1 to 3). With QR jobs of 900 to 1,000
 cycles, a context with a QR ceiling of 24 or 76, alone or beside three
 others, stays within the ceiling row in every span of the run, at most
-2,866 cycles above `C`/256 against the 3,047 to 3,048 allowed. When the 25%
+2,859 cycles above `C`/256 against the 3,047 to 3,048 allowed. When the 25%
 commitment of a weight-1 context among 15 contexts of weight 16 is cleared,
 its next QR grant comes 2 cycles after the job running in the engine ends,
-at most 980 cycles after the write (seeds 1 to 3).
+at most 980 cycles after the write. A weight-16 context beside three of
+weight 1 whose source sends at most 17 or 18 vectors ahead of its issue
+gets 47.07% of the slots (seeds 1 to 3).
 
 The synthesis, layout, timing between parts and gate-level runs are
 described in Implementation (`doc/implementation.rst`), with their tables by
@@ -263,14 +265,16 @@ feature, with its reason.
   counts. The 24.83% seen earlier with another decoder stimulus was not
   reproduced. `test-sched` at seeds 1 to 3, and its four withheld runs alone
   at seeds 4 to 8, stay at 25.02% or more.
-- `WEIGHT` hardly acts on the slots of a context that is eligible only in
-  bursts, and the specification bounds no window of a weighted share, so no
-  test fails on it. A weight-16 context beside three of weight 1 that may
-  send at most 17 vectors ahead of its issue, so that its next group
-  completes a few cycles after its last one ends, gets 25.00% of the slots,
-  as much as each weight-1 context. With 20 vectors ahead it gets 74.12% to
-  74.22% in the full build and 83.59% to 83.67% in the reduced one, and
-  with no limit 84.30% to 84.77% (`make measure-slot-gap`, seeds 1 to 3).
+- `WEIGHT` acts only in part on the slots of a context whose next group
+  closes a few cycles after its last one ends, and the specification bounds
+  no window of a weighted share, so no test fails on it. Such a context
+  keeps its credit while its block is open, but the frame of the gap goes
+  to another context. A weight-16 context beside three of weight 1 that may
+  send at most 17 or 18 vectors ahead of its issue gets 46.88% to 51.93% of
+  the slots and each weight-1 context 16.02% to 17.94%, against 84.2% for
+  its weight. With 20 or 24 vectors ahead it gets 81.25% in the full build
+  and 83.96% to 84.77% in the reduced one, and with no limit 83.59% to
+  84.77% (`make measure-slot-gap`, seeds 1 to 3).
 - Parts synthesized alone add up to about 3% more cells than the reduced
   build (833,433 with every level stage against 811,413 on 740bb2c),
   because no logic is shared or removed across a part's ports.
