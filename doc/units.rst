@@ -1311,8 +1311,8 @@ tier then ask for one token plus 1,023 cycles, the largest charge, for each
 of those jobs. A job granted while the bucket passes this check can never
 take the bucket below -1,022 cycles, so no charge is clipped at the floor of
 -1,024. Without the reservation, a context alone on the engine with a
-ceiling took a second job into the engine's one-deep slot while its first
-one ran, and most of the second charge was lost at the floor. A flush
+ceiling would take a second job into the engine's one-deep slot while its
+first one runs, and most of the second charge would be lost at the floor. A flush
 clears the count, which also covers a job that a context reset retires
 without ``i_qr_done``, because every such reset ends in a flush. The slot
 account charges a group when it starts and needs no count.
@@ -1355,9 +1355,11 @@ grant comes within 16 cycles of the end of the engine's job.
 A pick chooses among the contexts that request, in this order.
 
 1. A context whose ceiling bucket holds less than one whole token is left
-   out. A ceiling of 0 means no ceiling.
+   out. A ceiling of 0 means no ceiling. In the QR account the bucket must
+   also hold 1,023 cycles for each job granted and not yet charged.
 2. A context with a nonzero ``i_rate`` and at least one whole token in its
-   committed bucket is served first. Among such contexts the one with the
+   committed bucket (with the same reservation in the QR account) is served
+   first. Among such contexts the one with the
    most whole tokens wins, and on a tie the first one after the context
    served last from this tier.
 3. Otherwise a context with a positive deficit is served. The slot account
@@ -1366,7 +1368,8 @@ A pick chooses among the contexts that request, in this order.
    to the first one after the context served last outside the committed
    tier.
 4. If no requester has credit but a backlogged context that cannot go right
-   now (its bank is not ready, or its egress space is short) still has some,
+   now (its bank is not ready, its egress space is short, or the next group
+   of its open block has not arrived) still has some,
    a requester whose deficit is above minus one quantum may borrow. No refill
    happens, so the blocked context keeps its turn.
 5. Otherwise a requester is served and every deficit is refilled: a positive
@@ -1417,9 +1420,10 @@ context alone at ceilings of 24 and 76 and for one beside three others at
 24, with jobs of 900 to 1,000 cycles.
 
 The committed bucket has the same reservation in the committed tier. There
-a second job taken on one token clipped the first charge in the same way,
-and the context got engine time that no bucket paid for. With the rate sum
-at its bound that time is taken from the other committed contexts. Grants
+a second job taken on one token would clip a charge in the same way, and
+the context would get engine time that no bucket paid for. With the rate
+sum at its bound, that time would be taken from the other committed
+contexts. Grants
 of the other tiers are not held back, so the committed bucket still stops
 at its floor when the context lives on its weighted share, which is what
 bounds its debt.
