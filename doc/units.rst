@@ -1311,8 +1311,8 @@ tier then ask for one token plus 1,023 cycles, the largest charge, for each
 of those jobs. A job granted while the bucket passes this check can never
 take the bucket below -1,022 cycles, so no charge is clipped at the floor of
 -1,024. Without the reservation, a context alone on the engine with a
-ceiling took a second job into the engine's one-deep slot while its first
-one ran, and most of the second charge was lost at the floor. A flush
+ceiling would take a second job into the engine's one-deep slot while its
+first one runs, and most of the second charge would be lost at the floor. A flush
 clears the count, which also covers a job that a context reset retires
 without ``i_qr_done``, because every such reset ends in a flush. The slot
 account charges a group when it starts and needs no count.
@@ -1355,9 +1355,11 @@ grant comes within 16 cycles of the end of the engine's job.
 A pick chooses among the contexts that request, in this order.
 
 1. A context whose ceiling bucket holds less than one whole token is left
-   out. A ceiling of 0 means no ceiling.
+   out. A ceiling of 0 means no ceiling. In the QR account the bucket must
+   also hold 1,023 cycles for each job granted and not yet charged.
 2. A context with a nonzero ``i_rate`` and at least one whole token in its
-   committed bucket is served first. Among such contexts the one with the
+   committed bucket (with the same reservation in the QR account) is served
+   first. Among such contexts the one with the
    most whole tokens wins, and on a tie the first one after the context
    served last from this tier.
 3. Otherwise a context with a positive deficit is served. The slot account
@@ -1366,7 +1368,8 @@ A pick chooses among the contexts that request, in this order.
    to the first one after the context served last outside the committed
    tier.
 4. If no requester has credit but a backlogged context that cannot go right
-   now (its bank is not ready, or its egress space is short) still has some,
+   now (its bank is not ready, its egress space is short, or the next group
+   of its open block has not arrived) still has some,
    a requester whose deficit is above minus one quantum may borrow. No refill
    happens, so the blocked context keeps its turn.
 5. Otherwise a requester is served and every deficit is refilled: a positive
@@ -1417,16 +1420,18 @@ context alone at ceilings of 24 and 76 and for one beside three others at
 24, with jobs of 900 to 1,000 cycles.
 
 The committed bucket has the same reservation in the committed tier. There
-a second job taken on one token clipped the first charge in the same way,
-and the context got engine time that no bucket paid for. With the rate sum
-at its bound that time is taken from the other committed contexts. Grants
+a second job taken on one token would clip a charge in the same way, and
+the context would get engine time that no bucket paid for. With the rate
+sum at its bound, that time would be taken from the other committed
+contexts. Grants
 of the other tiers are not held back, so the committed bucket still stops
 at its floor when the context lives on its weighted share, which is what
 bounds its debt.
 
 A context is backlogged in the slot account while it is RUNNING or DRAINING
-with a group at the ingress head, and in the QR account while it is RUNNING
-with ``i_job_valid`` set. Borrowing matters most for the QR engine. A context
+with a group at the ingress head or inside a block (the last group it took
+did not end its block), and in the QR account while it is RUNNING with
+``i_job_valid`` set. Borrowing matters most for the QR engine. A context
 can only ask for a job when one of its two banks is free, so a heavy context
 regularly misses a grant, and a refill then would hand every other context a
 new quantum while it waits.
@@ -1454,12 +1459,26 @@ The slot account keeps round robin. There a group can follow its own
 context's last one in the next frame, and a context lifted to one slot of
 credit by a ``RATE`` write must start a group within one turn of the others.
 Served by the largest deficit first, it would wait for every heavier context
-to spend down. The slot account also has no gap like the one after a QR
-grant. The context that took a group at phase 0 counts as backlogged through
-its speculative pick, and a group that waits for its bank, its egress space
-or its a priori LLRs counts as well. A context without a closed group at the
-ingress head has no work, and losing its turn then is what deficit round
-robin intends.
+to spend down. The context that took a group at phase 0 counts as
+backlogged through its speculative pick, and a group that waits for its
+bank, its egress space or its a priori LLRs counts as well.
+
+The slot account has a gap of its own, inside a block. When a context's
+source sends only a little ahead of the issue, its next group can close a
+few cycles after its last one ends. Without a closed group at the ingress
+head, the pick in that frame would refill every deficit, the light contexts
+would get fresh quanta each time, and a context of weight 16 beside three of
+weight 1 would get a quarter of the slots, the same as each of them. We
+therefore count a RUNNING or DRAINING context as backlogged while its block
+is open, which ``jmd_sched`` reads from its own block position (``pos_r``
+not 0). The others then borrow in the gap instead, and the heavy context
+keeps its credit. The frame of the gap still goes to another context,
+because a frame is never left idle while a group is eligible, so such a
+context gets about every other group. ``test-sched`` runs the case with the
+source at most 17, 18 and 20 vectors and any number ahead, and checks that
+context 0 gets more slots than each context of weight 1. A context that has
+ended its block and has no closed group at the ingress head has no work,
+and losing its turn then is what deficit round robin intends.
 
 Group issue timing
 ~~~~~~~~~~~~~~~~~~
