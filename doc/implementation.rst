@@ -49,18 +49,11 @@ Unit synthesis
 --------------
 
 Every unit of the full build is synthesized alone and timed at the slow
-corner at 400 MHz. The rows of ``jmd_apri``, ``jmd_soft``, ``jmd_sched``,
-``jmd_jobq``, ``jmd_csr`` and ``jmd_ctx``, the units that the a priori input
-adds or changes, come from ``make synth-<unit>`` on 153827f, whose RTL is
-this tree's. The rows of ``jmd_ingress``, ``jmd_chst`` and ``jmd_level``
-come from ``make synth-<unit>`` on commit 3e7ca65, and the other rows from
-one ``make synth`` on commit 740bb2c, which took 2 h 32 min beside the
-layouts. These units predate the a priori input, which adds one bit to the
-vector tag and the block mode that they carry, and they were not
-synthesized again. The report step of the run on 740bb2c paired the
-connections between units with ``syn/ports.py``. It has not been run again
-over the newer timing logs, because no one synthesis of every unit of one
-tree has been run since.
+corner at 400 MHz. The rows come from one ``make synth`` on 79b7664, which
+took about an hour with two units at a time, and from ``make synth-jmd_sched``
+on c41a274, the only unit whose RTL changed between the two commits. The
+report step (``make synth-report``) over these logs pairs the connections
+between units with ``syn/ports.py``.
 
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
 | unit                                | cells               | area (um^2, macros included) | worst setup slack | feedthroughs | make target           |
@@ -73,33 +66,30 @@ tree has been run since.
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
 | ``jmd_sqrd``                        | 337,489             | 43,825.2                     | +467.2 ps         | 2            | ``synth-jmd_sqrd``    |
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
-| ``jmd_chst``                        | 119,662 (23 macros) | 53,354.2                     | +1529.1 ps        | 6            | ``synth-jmd_chst``    |
+| ``jmd_chst``                        | 125,767 (23 macros) | 53,784.8                     | +1082.5 ps        | 6            | ``synth-jmd_chst``    |
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
-| ``jmd_sched``                       | 60,674              | 7,368.9                      | +930.7 ps         | 1            | ``synth-jmd_sched``   |
+| ``jmd_sched``                       | 62,152              | 7,539.7                      | +807.8 ps         | 1            | ``synth-jmd_sched``   |
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
-| ``jmd_ingress``                     | 39,369 (17 macros)  | 52,283.4                     | +844.0 ps         | 0            | ``synth-jmd_ingress`` |
+| ``jmd_ingress``                     | 39,374 (17 macros)  | 52,284.9                     | +844.0 ps         | 0            | ``synth-jmd_ingress`` |
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
 | ``jmd_apri``                        | 91,806 (14 macros)  | 35,528.6                     | +1115.1 ps        | 0            | ``synth-jmd_apri``    |
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
-| ``jmd_rot``                         | 265,210             | 33,935.1                     | +743.2 ps         | 3            | ``synth-jmd_rot``     |
+| ``jmd_rot``                         | 265,906             | 34,000.1                     | +716.8 ps         | 3            | ``synth-jmd_rot``     |
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
-| ``jmd_level``, stage 15 (one of 16) | 179,514             | 21,995.8                     | +699.5 ps         | 4            | ``synth-jmd_level``   |
+| ``jmd_level``, stage 15 (one of 16) | 178,851             | 21,894.7                     | +632.5 ps         | 4            | ``synth-jmd_level``   |
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
 | ``jmd_soft``                        | 129,667             | 15,123.4                     | +603.9 ps         | 0            | ``synth-jmd_soft``    |
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
-| ``jmd_egress``                      | 84,359 (4 macros)   | 21,133.7                     | +1323.5 ps        | 0            | ``synth-jmd_egress``  |
+| ``jmd_egress``                      | 83,935 (4 macros)   | 21,090.6                     | +1240.3 ps        | 0            | ``synth-jmd_egress``  |
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
 | ``jmd_top`` glue                    | 2                   | 0.5                          | +2246.8 ps        | 0            | ``synth-glue``        |
 +-------------------------------------+---------------------+------------------------------+-------------------+--------------+-----------------------+
 
 No unit has negative setup slack. Counting stage 15 sixteen times, the full
-build is at most 4,108,663 cells, of which the a priori input adds 209,829
-(``jmd_apri`` and the growth of the changed units). ``syn/ports.py`` over the eleven timing
-logs of the run on 740bb2c pairs 147 connections between units, 31 of them
-chained through a feedthrough, and none fails. The worst is a chain from
-``jmd_rot`` through the ``jmd_chst`` write-ready feedthrough into
-``jmd_sqrd`` at +810.6 ps. The units synthesized again list as many
-feedthroughs as before, and ``jmd_apri`` has none.
+build is at most 4,105,915 cells. ``syn/ports.py`` pairs 167 connections
+between units, 32 of them chained through a feedthrough, and none fails.
+The worst is ``jmd_chst`` ``o_soft_rd_data`` into ``jmd_soft`` at
++722.5 ps.
 
 Parts
 -----

@@ -178,7 +178,7 @@ vector completions), the test says so in its output.
 | RTL line and branch coverage, top-level tests with the RAM macro models, and the test plan's cover points | 90%, every point | 99.00% lines, 99.27% branches (every line and branch of the macro read steering and of the four macro models the full build uses hit), 9 of 9 points and 63 of 63 mode bins | `coverage` |
 | proofs at small sizes | every proof decided | 20 proofs, all unbounded (PDR or k-induction), see `doc/formal.rst` | `formal` |
 | deliberate one-line RTL faults of `dv/mutants/mutants.tsv` | 30 rows, each killed or shown equivalent, at most two waived | 37 rows (30 drawn first, later draws added): 32 killed (14 by an RTL assertion, 17 by a testbench check, 1 by the cycle watchdog), M24, M28 and M40 equivalent, M18 and M30 waived | `mutants` |
-| synthesis of the full build, every unit alone, slow corner, 400 MHz (see Implementation) | no negative setup slack, and every connection between units, chained through any feedthrough, fits the period | worst unit +467.2 ps (`jmd_sqrd`). The units that the a priori input adds or changes (`jmd_apri` 91,806 cells +1115.1 ps, `jmd_soft` 129,667 cells +603.9 ps, `jmd_sched`, `jmd_jobq`, `jmd_csr`, `jmd_ctx`) from 153827f, `jmd_ingress`, `jmd_chst` and `jmd_level` from 3e7ca65 and the others from 740bb2c, before the a priori input widened the vector tag and block mode by one bit. The connection check (`syn/ports.py`) last ran on 740bb2c (147 connections, none failing, worst +810.6 ps) and not over this mixed set | `synth` |
+| synthesis of the full build, every unit alone, slow corner, 400 MHz (see Implementation) | no negative setup slack, and every connection between units, chained through any feedthrough, fits the period | worst unit +467.2 ps (`jmd_sqrd`), 167 connections between units of which none fails, worst +722.5 ps (every unit from 79b7664, `jmd_sched` from c41a274, the same RTL as this tree) | `synth` |
 | layout of the reduced build part by part, 400 MHz, WC and BC (see Implementation) | every part: every net routed, no DRC, no negative setup or hold slack | the release RTL (915ab42) passes in all 37 parts, worst WC setup +339.5 ps (`jmd_bmrg`) and worst hold +1.5 ps (`jmd_lvl_cancel`, BC); `jmd_chst_qh_store` and `jmd_egress_store` were laid out on 915ab42 and the other parts on earlier commits with the same RTL. Of this tree, whose a priori input adds `jmd_apri` and changes the vector tag and mode that eleven parts read, only `jmd_lvl_cancel` at stages 2 to 7 and `jmd_bmrg` at stage 7 are laid out so far, all passing (see known issues) | `pnr` |
 | timing of the reduced build from its routed parts, each layout's parasitics on every instance and the SDC's 100 ps wire budget on every net between parts, setup at WC and hold at BC (see Implementation) | no negative setup or hold slack | not run on the full top, because most layouts of this tree are missing. On level stage 7 from its four layouts (aa10673): worst setup +331.7 ps and worst hold +1.2 ps, worst crossing setup +331.7 ps and hold +33.8 ps, no failing endpoint | `sta-reduced` (`SYN_STA_TOP=jmd_level_stage7`) |
 | gate level, reduced netlist synthesized by units and stitched (see Implementation) | one top-level test passes, control outputs known from X | the stitched netlist of ba15c04, before the falling-edge write data of `jmd_chst_qh_store` and the a priori input, leaves reset with its 13 control outputs known over 2,219 cycles from X (`gate-reset-top`), and so do the four units that drive them, alone (`gate-reset`). The smoke test passes on the netlist in 702 cycles, as on the RTL (`gate-smoke`) | `gate-reset`, `gate-smoke`, `gate-reset-top` |
@@ -297,8 +297,8 @@ feature, with its reason.
   M18 and M30 are waived because their saturation bounds are never reached.
 - The gate-level smoke model is two-state, so it does not check X. The
   Icarus run from X (`make gate-reset-top`) does.
-- The last level stage is about 181,000 cells, so the full build is up to
-  about 3.9 million cells. Most of a stage is the survivors' symbol paths and
+- The last level stage is about 179,000 cells, so the full build is up to
+  about 4.1 million cells. Most of a stage is the survivors' symbol paths and
   the merge network.
 - The extrinsic mutual-information target is weak at its operating point.
   At the SNR of SER 1e-2 the channel alone gives about 0.99 bit, so a
@@ -327,9 +327,6 @@ feature, with its reason.
 - `test-top-iso_committed_bursty` stresses the committed context little.
   The flooding contexts' sinks withhold about 87% of the time, so the
   committed context gets about 33% of the slots.
-- The full-build synthesis table mixes three trees (see Implementation), so
-  the connections between units have not been checked over one consistent
-  set since 740bb2c.
 - `test-top-reduced-reset_ctx_live` fails at seed 2, with the macro models
   and with flop arrays alike, and passes at seed 1, which is why it is not in
   `KNOWN_FAIL`. Before its last phase the test waits for the victim to run
