@@ -437,11 +437,9 @@ beside synthesis and simulation. The synthesized parts are summed after the
 parts table above.
 
 Layouts of this tree, with the a priori input, have started with the level
-stage parts, whose ports the wider vector tag changed, and with
-``jmd_apri``, ``jmd_jobq``, ``jmd_csr`` and ``jmd_ctx``. The level stage
-parts come from 153827f and
-the others from 54dbd9e, whose RTL of these parts is this tree's, and every
-one passes.
+stage parts, whose ports the wider vector tag changed. The level stage
+parts come from 153827f and the others below from 54dbd9e, whose RTL of
+these parts is this tree's, and every one passes.
 ``jmd_apri`` took 1 h 45 min and peaked at 13.9 GB in detailed routing. Its
 worst hold path at BC (+1.5 ps) runs from the cycle counter of its delay
 line into the read address of a ``fakeregfile_128x64``. ``jmd_lvl_cancel``
@@ -472,6 +470,12 @@ layout of this tree yet.
 | ``jmd_csr``                 | 10,308 | 44.7%       | +1186.6 / +46.8 ps | +1882.7 / +36.3 ps | 0   | 0        | 54dbd9e | ``pnr-jmd_csr``               |
 +-----------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-------------------------------+
 | ``jmd_ctx``                 | 7,505  | 42.4%       | +1490.4 / +39.9 ps | +1987.1 / +32.6 ps | 0   | 0        | 54dbd9e | ``pnr-jmd_ctx``               |
++-----------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-------------------------------+
+| ``jmd_chst_control``        | 2,881  | 45.4%       | +1551.7 / +88.8 ps | +1889.6 / +42.4 ps | 0   | 0        | 54dbd9e | ``pnr-jmd_chst_control``      |
++-----------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-------------------------------+
+| ``jmd_rot_operand``         | 5,131  | 45.4%       | +1646.4 / +36.5 ps | +2036.4 / +14.7 ps | 0   | 0        | 54dbd9e | ``pnr-jmd_rot_operand``       |
++-----------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-------------------------------+
+| ``jmd_sqrd_job``            | 3,199  | 24.6%       | +1334.8 / +55.8 ps | +1825.4 / +42.0 ps | 0   | 0        | 54dbd9e | ``pnr-jmd_sqrd_job``          |
 +-----------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-------------------------------+
 
 Earlier layouts (14 parts, all passing, worst WC setup +386.6 ps) used the
