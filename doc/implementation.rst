@@ -107,8 +107,12 @@ and ``jmd_lvl_metric`` take no parameter, so their stage 7 layouts serve
 every stage. The table below gives stage 7, the largest, whose
 interference sum covers the seven levels above it. ``jmd_chst_row_lower``
 and ``jmd_chst_row_upper`` are the two ``jmd_chst_row_store`` instances, for
-level stages 0 to 3 and 4 to 7. The counts below are from ``make synth-reduced-<part>`` on this tree's RTL of
-each part.
+level stages 0 to 3 and 4 to 7. The counts below are from
+``make synth-reduced-<part>`` on the release RTL of each part, and for
+``jmd_sched`` on this tree. The a priori input adds ``jmd_apri`` and changes
+``jmd_soft``, ``jmd_jobq``, ``jmd_csr``, ``jmd_ctx`` and the parts that carry
+the vector tag, whose rows here were not synthesized again. The layouts of
+this tree below give their placed cell counts.
 
 +-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
 | part                    | unit               | instances | cells             | worst setup slack | make target                           |
@@ -119,7 +123,7 @@ each part.
 +-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
 | ``jmd_jobq``            | jmd_jobq           | 1         | 13,796 (2 macros) | +1626.7 ps        | ``synth-reduced-jmd_jobq``            |
 +-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
-| ``jmd_sched``           | jmd_sched          | 1         | 12,573            | +1243.8 ps        | ``synth-reduced-jmd_sched``           |
+| ``jmd_sched``           | jmd_sched          | 1         | 17,938            | +1296.5 ps        | ``synth-reduced-jmd_sched``           |
 +-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
 | ``jmd_soft``            | jmd_soft           | 1         | 15,142            | +809.2 ps         | ``synth-reduced-jmd_soft``            |
 +-------------------------+--------------------+-----------+-------------------+-------------------+---------------------------------------+
