@@ -598,6 +598,20 @@ void test_regs_axil(Harness &h) {
 // Resets in mid-traffic
 
 // Each context with its flag set gets a new block whenever it runs low
+// Withheld credits can run out on the last beat of a block, where no block is
+// open, so the sink then grants one beat at a time until the context stops
+// inside a block
+void run_dry_inside_block(Harness &h, int ctx, const std::string &what) {
+  h.dec.withhold[ctx] = true;
+  for (int extra = 0; extra < 64; extra++) {
+    h.env.wait_until([&] { return h.dec.granted(ctx) == 0; }, 100000, what);
+    if (h.sb.open(ctx)) return;
+    h.dec.force_grant(ctx, 1);
+    h.env.run(4);
+  }
+  h.env.fail(ctx_name(ctx) + ": no block open after 64 single credits while waiting for " + what);
+}
+
 std::shared_ptr<std::vector<char>> keep_fed(Harness &h, size_t depth = 2) {
   auto feed = std::make_shared<std::vector<char>>(h.num_ctx, 0);
   Harness *hp = &h;
@@ -666,9 +680,7 @@ void test_reset_global_live(Harness &h) {
     h.env.run(2000);
 
     // DRAINING on withheld credits
-    h.dec.withhold[drainer] = true;
-    h.env.wait_until([&] { return h.sb.open(drainer) && h.dec.granted(drainer) == 0; }, 100000,
-                     "the drainer to run out of LLR credits inside a block");
+    run_dry_inside_block(h, drainer, "the drainer to run out of LLR credits inside a block");
     (*feed)[drainer] = 0;
     h.sb.allow_drop(drainer);
     h.regs.write(reg::ctx(drainer, reg::kCtxCmd), reg::kCmdDrain);
@@ -936,8 +948,7 @@ void test_reset_ctx_live(Harness &h) {
   // DRAINING on withheld credits, then RESET
   h.dec.window[v] = 16;
   h.env.run(2000);
-  h.dec.withhold[v] = true;
-  h.env.wait_until([&] { return h.sb.open(v) && h.dec.granted(v) == 0; }, 100000, "the victim to run out of LLR credits");
+  run_dry_inside_block(h, v, "the victim to run out of LLR credits inside a block");
   (*feed)[v] = 0;
   h.sb.allow_drop(v);
   h.est.hold[v] = true;

@@ -327,13 +327,6 @@ feature, with its reason.
 - `test-top-iso_committed_bursty` stresses the committed context little.
   The flooding contexts' sinks withhold about 87% of the time, so the
   committed context gets about 33% of the slots.
-- `test-top-reduced-reset_ctx_live` fails at seed 2, with the macro models
-  and with flop arrays alike, and passes at seed 1, which is why it is not in
-  `KNOWN_FAIL`. Before its last phase the test waits for the victim to run
-  out of LLR credits inside a block, but at seed 2 the credits run out on the
-  last beat of a block, so no block is open and the wait times out after
-  100,000 cycles (cycle 113,582). The stimulus does not make that wait
-  certain to end, and the RTL was not changed.
 - `make elab` and `make formal` read the RAM wrappers without `JMD_ASAP7`,
   as flop arrays, so the macro tiling and its read steering are simulated
   but not proved. In the mutant table only the `netlist-macro:` check of M28
