@@ -442,13 +442,14 @@ parts table above.
 
 Layouts of this tree, with the a priori input, have started with the level
 stage parts, whose ports the wider vector tag changed. The level stage
-parts come from 153827f and the others below from 54dbd9e, whose RTL of
-these parts is this tree's, and every one passes.
+parts of stages 2 to 7 come from 153827f, ``jmd_sched`` from c41a274 and
+the others from 54dbd9e, whose RTL of these parts is this tree's, and every
+one passes.
 ``jmd_apri`` took 1 h 45 min and peaked at 13.9 GB in detailed routing. Its
 worst hold path at BC (+1.5 ps) runs from the cycle counter of its delay
-line into the read address of a ``fakeregfile_128x64``. ``jmd_lvl_cancel``
-and ``jmd_bmrg`` of the other stages and the other changed parts have no
-layout of this tree yet.
+line into the read address of a ``fakeregfile_128x64``. ``jmd_bmrg`` of
+stages 0 to 6, ``jmd_ingress`` and ``jmd_soft`` have no layout of this tree
+yet.
 
 +-----------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-------------------------------+
 | part                        | cells  | utilization | WC setup / hold    | BC setup / hold    | DRC | unrouted | commit  | make target                   |
@@ -466,6 +467,12 @@ layout of this tree yet.
 | ``jmd_lvl_cancel``, stage 3 | 4,672  | 43.1%       | +1179.6 / +12.3 ps | +1739.7 / +1.8 ps  | 0   | 0        | 153827f | ``pnr-jmd_lvl_cancel_stage3`` |
 +-----------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-------------------------------+
 | ``jmd_lvl_cancel``, stage 2 | 4,201  | 43.2%       | +1255.7 / +13.4 ps | +1773.4 / +1.9 ps  | 0   | 0        | 153827f | ``pnr-jmd_lvl_cancel_stage2`` |
++-----------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-------------------------------+
+| ``jmd_lvl_cancel``, stage 1 | 3,471  | 43.9%       | +1409.1 / +6.2 ps  | +1842.6 / +1.9 ps  | 0   | 0        | 54dbd9e | ``pnr-jmd_lvl_cancel_stage1`` |
++-----------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-------------------------------+
+| ``jmd_lvl_cancel``, stage 0 | 1,549  | 50.5%       | +1751.6 / +13.4 ps | +2047.0 / +1.8 ps  | 0   | 0        | 54dbd9e | ``pnr-jmd_lvl_cancel_stage0`` |
++-----------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-------------------------------+
+| ``jmd_sched``               | 17,917 | 40.9%       | +952.5 / +50.1 ps  | +1692.2 / +38.9 ps | 0   | 0        | c41a274 | ``pnr-jmd_sched``             |
 +-----------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-------------------------------+
 | ``jmd_apri``                | 31,887 | 41.0%       | +1048.9 / +40.9 ps | +1764.4 / +1.5 ps  | 0   | 0        | 54dbd9e | ``pnr-jmd_apri``              |
 +-----------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-------------------------------+

@@ -236,15 +236,17 @@ feature, with its reason.
   tag. It needs the layouts of every part of one tree on one machine, and
   only some were there (see Timing between parts in Implementation). On
   level stage 7 of the release RTL it passes.
-- `make pnr` has not run on this tree. The layouts of the release RTL pass,
-  but the a priori input adds `jmd_apri` (30,788 cells) and changes
+- `make pnr` has not run on this tree as a whole. The layouts of the
+  release RTL pass, but the a priori input adds `jmd_apri` and changes
   `jmd_soft` (42,250 cells, above the 40,000 at which a unit is laid out by
   parts), `jmd_sched`, `jmd_jobq`, `jmd_csr`, `jmd_ctx`, and the vector tag
   and mode read by `jmd_ingress`, `jmd_bmrg`, `jmd_lvl_cancel`,
-  `jmd_chst_control`, `jmd_rot_operand` and `jmd_sqrd_job`. Of these parts
-  only `jmd_apri`, `jmd_jobq`, `jmd_csr`, `jmd_ctx` and the level stage parts are laid out on this tree so far
-  (see Layout in Implementation), and `jmd_lvl_cancel` at stages 0 and 1 and `jmd_bmrg` at
-  stages 0 to 6 are not. The gate-level runs (`gate-reset`,
+  `jmd_chst_control`, `jmd_rot_operand` and `jmd_sqrd_job`. Of these,
+  `jmd_apri`, `jmd_sched`, `jmd_jobq`, `jmd_csr`, `jmd_ctx`,
+  `jmd_chst_control`, `jmd_rot_operand`, `jmd_sqrd_job`, `jmd_lvl_cancel` at
+  every stage and `jmd_bmrg` at stage 7 are laid out on this tree and pass
+  (see Layout in Implementation). `jmd_soft`, `jmd_ingress` and `jmd_bmrg`
+  at stages 0 to 6 are not. The gate-level runs (`gate-reset`,
   `gate-reset-top`, `gate-smoke`) have not run on this tree.
 - `test-sched-shortfall` fails and is listed in `KNOWN_FAIL`. With the
   egress read-out of every context held back in bursts and 11 pages for each
