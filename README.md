@@ -235,7 +235,10 @@ feature, with its reason.
 - `make sta-reduced` has not run on the full top, so there is no release
   tag. It needs the layouts of every part of one tree on one machine, and
   only some were there (see Timing between parts in Implementation). On
-  level stage 7 of the release RTL it passes.
+  level stage 7 of the release RTL it passes. The paths between the new
+  layout of `jmd_sched` and its neighbours are therefore timed only in
+  pieces, by each layout against its port budgets, and by `syn/ports.py`
+  on the full-build synthesis.
 - `make pnr` has not run on this tree as a whole. The layouts of the
   release RTL pass, but the a priori input adds `jmd_apri` and changes
   `jmd_soft` (42,250 cells, above the 40,000 at which a unit is laid out by
