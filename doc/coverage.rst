@@ -86,15 +86,16 @@ The runs themselves (log, exit status and coverage data of each test) are in
 Results
 -------
 
-Measured by ``make coverage`` on this tree, with the macro models. Every
-test of ``TOP_TESTS`` passed and its data is merged.
+Measured by ``make coverage`` on this tree (in the ``.ci/run`` of 952d4e2),
+with the macro models. Every test of ``TOP_TESTS`` passed and its data is
+merged.
 
 ======================================== ===================== =====================
 figure                                   lines                 branches
 ======================================== ===================== =====================
-each statement once, after exclusions    99.00 % (2772/2800)   99.27 % (1232/1241)
-each parameterization, after exclusions  98.75 % (2289/2318)   97.07 % (2944/3033)
-each parameterization, no exclusions     76.66 % (2513/3278)   94.72 % (3209/3388)
+each statement once, after exclusions    99.01 % (2799/2827)   99.28 % (1244/1253)
+each parameterization, after exclusions  98.63 % (2307/2339)   96.89 % (2958/3053)
+each parameterization, no exclusions     76.76 % (2536/3304)   94.58 % (3227/3412)
 ======================================== ===================== =====================
 
 The first row is the one held against the 90 % target. The last row is what

@@ -107,13 +107,11 @@ The full-build harness library carries the coverage points, so
 `make coverage` reads the runs of `make test` instead of building and
 running the design again.
 
-On a clean clone with an empty HOME, `.ci/run` took 21 min 9 s with `JOBS=4`
-on the eight-core machine it was measured on, while two layout runs shared
-the machine. That was before the harness builds took the macro models, and
-the whole run has not been timed since. On the same kind of shared machine
-with `JOBS=3`, `make test` took 14 min 31 s with the macro models and 17 min
-30 s with flop arrays, and the two harness libraries took 3 min 41 s and
-3 min 51 s, built side by side. A machine with fewer cores runs fewer jobs at
+On a clean clone with an empty HOME, `.ci/run` took 26 min 47 s with
+`JOBS=4` on the eight-core machine it was measured on, while a layout run
+shared the machine. With `JOBS=3` on the same kind of shared machine,
+`make test` took 14 min 31 s with the macro models and 17 min 30 s with flop
+arrays. A machine with fewer cores runs fewer jobs at
 a time and takes longer (not measured). Other targets:
 
 | target | what it does |
@@ -175,7 +173,7 @@ vector completions), the test says so in its output.
 | extrinsic mutual information of the bit-exact against the double model, Gaussian a priori LLRs of I_A 0, 0.5 and 0.9, 8 x 16, 64QAM, K 16, SNR of SER 1e-2, both channels | 0.02 bit | 0.00015 bit worst (LLR scale 16), 0.00005 bit (LLR scale 64) | `accuracy-apriori` |
 | fixed-point SER gap at SER 1e-2, 8 x 16, 64QAM, K 16, i.i.d. Rayleigh | 0.2 dB | 0.001 dB | `accuracy` |
 | the same on the coupled-beam channel of `doc/model.rst` | 0.2 dB | 0.001 dB | `accuracy` |
-| RTL line and branch coverage, top-level tests with the RAM macro models, and the test plan's cover points | 90%, every point | 99.00% lines, 99.27% branches (every line and branch of the macro read steering and of the four macro models the full build uses hit), 9 of 9 points and 63 of 63 mode bins | `coverage` |
+| RTL line and branch coverage, top-level tests with the RAM macro models, and the test plan's cover points | 90%, every point | 99.01% lines, 99.28% branches (every line and branch of the macro read steering and of the four macro models the full build uses hit), 9 of 9 points and 63 of 63 mode bins | `coverage` |
 | proofs at small sizes | every proof decided | 20 proofs, all unbounded (PDR or k-induction), see `doc/formal.rst` | `formal` |
 | deliberate one-line RTL faults of `dv/mutants/mutants.tsv` | 30 rows, each killed or shown equivalent, at most two waived | 37 rows (30 drawn first, later draws added): 32 killed (14 by an RTL assertion, 17 by a testbench check, 1 by the cycle watchdog), M24, M28 and M40 equivalent, M18 and M30 waived | `mutants` |
 | synthesis of the full build, every unit alone, slow corner, 400 MHz (see Implementation) | no negative setup slack, and every connection between units, chained through any feedthrough, fits the period | worst unit +467.2 ps (`jmd_sqrd`), 167 connections between units of which none fails, worst +722.5 ps (every unit from 79b7664, `jmd_sched` from c41a274, the same RTL as this tree) | `synth` |
