@@ -448,8 +448,7 @@ one passes.
 ``jmd_apri`` took 1 h 45 min and peaked at 13.9 GB in detailed routing. Its
 worst hold path at BC (+1.5 ps) runs from the cycle counter of its delay
 line into the read address of a ``fakeregfile_128x64``. ``jmd_bmrg`` of
-stages 0 to 6, ``jmd_ingress`` and ``jmd_soft`` have no layout of this tree
-yet.
+stages 0 to 6 and ``jmd_soft`` have no layout of this tree yet.
 
 +-----------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-------------------------------+
 | part                        | cells  | utilization | WC setup / hold    | BC setup / hold    | DRC | unrouted | commit  | make target                   |
@@ -473,6 +472,8 @@ yet.
 | ``jmd_lvl_cancel``, stage 0 | 1,549  | 50.5%       | +1751.6 / +13.4 ps | +2047.0 / +1.8 ps  | 0   | 0        | 54dbd9e | ``pnr-jmd_lvl_cancel_stage0`` |
 +-----------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-------------------------------+
 | ``jmd_sched``               | 17,917 | 40.9%       | +952.5 / +50.1 ps  | +1692.2 / +38.9 ps | 0   | 0        | c41a274 | ``pnr-jmd_sched``             |
++-----------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-------------------------------+
+| ``jmd_ingress``             | 24,888 | 40.6%       | +628.2 / +13.6 ps  | +1493.8 / +15.1 ps | 0   | 0        | 54dbd9e | ``pnr-jmd_ingress``           |
 +-----------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-------------------------------+
 | ``jmd_apri``                | 31,887 | 41.0%       | +1048.9 / +40.9 ps | +1764.4 / +1.5 ps  | 0   | 0        | 54dbd9e | ``pnr-jmd_apri``              |
 +-----------------------------+--------+-------------+--------------------+--------------------+-----+----------+---------+-------------------------------+

@@ -243,11 +243,11 @@ feature, with its reason.
   parts), `jmd_sched`, `jmd_jobq`, `jmd_csr`, `jmd_ctx`, and the vector tag
   and mode read by `jmd_ingress`, `jmd_bmrg`, `jmd_lvl_cancel`,
   `jmd_chst_control`, `jmd_rot_operand` and `jmd_sqrd_job`. Of these,
-  `jmd_apri`, `jmd_sched`, `jmd_jobq`, `jmd_csr`, `jmd_ctx`,
+  `jmd_apri`, `jmd_sched`, `jmd_jobq`, `jmd_csr`, `jmd_ctx`, `jmd_ingress`,
   `jmd_chst_control`, `jmd_rot_operand`, `jmd_sqrd_job`, `jmd_lvl_cancel` at
   every stage and `jmd_bmrg` at stage 7 are laid out on this tree and pass
-  (see Layout in Implementation). `jmd_soft`, `jmd_ingress` and `jmd_bmrg`
-  at stages 0 to 6 are not. The gate-level runs (`gate-reset`,
+  (see Layout in Implementation). `jmd_soft` and `jmd_bmrg` at stages 0 to 6
+  are not. The gate-level runs (`gate-reset`,
   `gate-reset-top`, `gate-smoke`) have not run on this tree.
 - `test-sched-shortfall` fails and is listed in `KNOWN_FAIL`. With the
   egress read-out of every context held back in bursts and 11 pages for each
